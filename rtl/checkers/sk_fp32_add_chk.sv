@@ -1,0 +1,40 @@
+// FP32 adder checker
+
+module sk_fp32_add_chk
+  import sk_arith_pkg::*;
+#(
+    parameter int LATENCY = 1
+) (
+    input logic  clk,
+    input logic  rst_n,
+    input logic  in_valid,
+    input fp32_t in_a,
+    input fp32_t in_b,
+    input fp32_t out_result,
+    input logic  out_valid
+);
+
+  // Latency
+  a_latency_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
+
+  a_latency_backward :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
+
+  // Result encoding
+  a_no_subnormal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (out_result.exponent == '0) |-> (out_result.fraction == '0));
+
+  a_canonical_nan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (out_result.exponent == FP32_EXP_MAX) && (out_result.fraction != '0) |->
+      (out_result == FP32_QNAN));
+
+  // Exact cancellation gives +0
+  a_cancel_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && (in_a.exponent != '0) && (in_a.exponent != FP32_EXP_MAX) &&
+      (in_b == {~in_a.sign, in_a[FP32_WIDTH-2:0]}) |-> ##LATENCY (out_result == '0));
+
+endmodule

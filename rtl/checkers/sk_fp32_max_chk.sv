@@ -1,0 +1,48 @@
+// FP32 maximum checker
+
+module sk_fp32_max_chk
+  import sk_arith_pkg::*;
+#(
+    parameter int LATENCY = 1
+) (
+    input logic  clk,
+    input logic  rst_n,
+    input logic  in_valid,
+    input fp32_t in_a,
+    input fp32_t in_b,
+    input fp32_t out_result,
+    input logic  out_valid
+);
+
+  // Latency
+  a_latency_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
+
+  a_latency_backward :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
+
+  // Result encoding
+  a_no_subnormal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (out_result.exponent == '0) |-> (out_result.fraction == '0));
+
+  a_canonical_nan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (out_result.exponent == FP32_EXP_MAX) && (out_result.fraction != '0) |->
+      (out_result == FP32_QNAN));
+
+  // Result is one operand, read as zero when subnormal
+  function automatic fp32_t flush(fp32_t value);
+    return (value.exponent == '0) ? fp32_zero(value.sign) : value;
+  endfunction
+
+  a_selects_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (out_result != FP32_QNAN) |->
+      (out_result == flush(
+      $past(in_a, LATENCY)
+  )) || (out_result == flush(
+      $past(in_b, LATENCY)
+  )));
+
+endmodule
