@@ -1,0 +1,111 @@
+// Block-table walker checker
+
+module sk_bt_walker_chk
+  import sk_pkg::*;
+#(
+    parameter int USE_COUNT_W = 8
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [            1:0] req_valid,
+    input logic [            1:0] req_ready,
+    input logic [            1:0] rsp_valid,
+    input logic [            1:0] rsp_invalid,
+    input logic [            1:0] rsp_bus_error,
+    input logic [            1:0] request_take,
+    input logic [            1:0] request_space,
+    input logic                   inval_req_valid,
+    input logic                   inval_req_ready,
+    input logic                   inval_done_valid,
+    input logic                   line_req_valid,
+    input logic                   line_req_ready,
+    input logic [     ADDR_W-1:0] line_req_addr,
+    input logic [    BEATS_W-1:0] line_req_beats,
+    input logic                   line_rsp_valid,
+    input logic                   line_rsp_ready,
+    input logic                   line_rsp_last,
+    input logic                   commit_valid,
+    input logic                   order_valid,
+    input logic                   miss_valid,
+    input logic                   miss_merge,
+    input logic [            2:0] free_walks,
+    input logic [            3:0] way_match,
+    input logic                   install,
+    input logic                   apply,
+    input logic                   waiting,
+    input logic [    EPOCH_W-1:0] epoch,
+    input logic [USE_COUNT_W-1:0] in_use          [2],
+    input logic [USE_COUNT_W-1:0] added           [2],
+    input logic [USE_COUNT_W-1:0] removed         [2]
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Line reads
+  assert_line_held :
+  assert property (line_req_valid && !line_req_ready |=> line_req_valid && $stable(line_req_addr))
+  else $error("line read request dropped or changed before it was taken");
+
+  assert_line_single :
+  assert property (line_req_valid |-> line_req_beats == BEATS_W'(1) && line_req_addr[5:0] == '0)
+  else $error("line read is not one aligned beat");
+
+  assert_line_last :
+  assert property (line_rsp_valid && line_rsp_ready |-> line_rsp_last)
+  else $error("line response without last");
+
+  assert_commit_walk :
+  assert property (commit_valid |-> order_valid)
+  else $error("line returned with no walk in flight");
+
+  // Lookups and answers
+  for (genvar client = 0; client < 2; client++) begin : g_client
+    assert_request_held :
+    assert property (req_valid[client] && !req_ready[client] |=> req_valid[client])
+    else $error("translation request dropped before it was taken");
+
+    assert_answer_kind :
+    assert property (rsp_valid[client] |-> !(rsp_invalid[client] && rsp_bus_error[client]))
+    else $error("answer both invalid and bus error");
+
+    assert_queue_space :
+    assert property (request_take[client] |-> request_space[client])
+    else $error("lookup taken with its answer queue full");
+  end
+
+  assert_walk_available :
+  assert property (miss_valid && !miss_merge |-> free_walks != '0)
+  else $error("miss with no free walk slot");
+
+  assert_single_way :
+  assert property ($onehot0(way_match))
+  else $error("lookup hit in more than one way");
+
+  // Fence
+  assert_install_before_fence :
+  assert property (install |-> !apply)
+  else $error("fill entry installed in the invalidation cycle");
+
+  assert_epoch_at_apply :
+  assert property (!$stable(epoch) |-> $past(apply))
+  else $error("epoch changed outside an invalidation");
+
+  assert_one_fence :
+  assert property (inval_req_valid && inval_req_ready |-> !waiting)
+  else $error("invalidation taken while another is in progress");
+
+  assert_done_after_wait :
+  assert property (inval_done_valid |-> $past(waiting))
+  else $error("invalidation done without one in progress");
+
+  for (genvar index = 0; index < 2; index++) begin : g_count
+    assert_count_range :
+    assert property ({1'b0, removed[index]} <= {1'b0, in_use[index]} + {1'b0, added[index]} &&
+                     {1'b0, in_use[index]} + {1'b0, added[index]} < {1'b1, USE_COUNT_W'(0)})
+    else $error("translation count of an epoch left its range");
+  end
+
+endmodule

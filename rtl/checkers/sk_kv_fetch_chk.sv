@@ -1,0 +1,146 @@
+// KV fetch checker
+
+module sk_kv_fetch_chk
+  import sk_pkg::*;
+#(
+    parameter int SIDE_CLIENTS = 5
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic      [             1:0]               arvalid,
+    input logic      [             1:0]               arready,
+    input logic      [             1:0][  ADDR_W-1:0] araddr,
+    input logic      [             1:0][         7:0] arlen,
+    input logic      [             1:0][         2:0] arsize,
+    input logic      [             1:0][         1:0] arburst,
+    input logic      [             1:0][AXI_ID_W-1:0] arid,
+    input logic      [             1:0]               rready,
+    input logic      [             1:0]               beat_valid,
+    input logic      [             1:0]               beat_ready,
+    input logic      [             1:0][  DATA_W-1:0] beat_data,
+    input sk_plane_t [             1:0]               beat_plane,
+    input logic      [             1:0]               beat_sop,
+    input logic      [             1:0]               beat_eop,
+    input logic      [             1:0]               beat_job_end,
+    input logic                                       ev_valid,
+    input sk_event_e                                  ev_kind,
+    input logic      [SIDE_CLIENTS-1:0]               side_req_valid,
+    input logic      [SIDE_CLIENTS-1:0]               side_req_ready,
+    input logic      [SIDE_CLIENTS-1:0][  ADDR_W-1:0] side_req_addr,
+    input logic      [SIDE_CLIENTS-1:0][ BEATS_W-1:0] side_req_beats,
+    input logic                                       xlat_req_valid,
+    input logic                                       xlat_req_ready,
+    input logic      [             1:0]               kv_beat,
+    input logic      [             1:0]               kv_in_flight,
+    input logic      [             1:0]               kv_last,
+    input logic      [             1:0]               kv_expected_last,
+    input logic      [             1:0]               side_beat,
+    input logic      [             1:0]               side_space,
+    input logic      [             1:0]               drain_push,
+    input logic      [             1:0]               drain_space
+);
+
+  // Stay quiet until the first reset, because a clock rising from X at time 0 is an edge
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || !reset_seen);
+
+  for (genvar port = 0; port < 2; port++) begin : g_port
+    // Read address channel
+    assert_ar_held :
+    assert property (arvalid[port] && !arready[port] |=> arvalid[port] && $stable(
+        araddr[port]
+    ) && $stable(
+        arlen[port]
+    ) && $stable(
+        arid[port]
+    ))
+    else $error("read address dropped or changed before it was taken");
+
+    assert_ar_shape :
+    assert property (arvalid[port] |-> arsize[port] == AXI_SIZE_64B && arburst[port] == AXI_BURST_INCR &&
+                     arlen[port] < 8'(MAX_BURST_BEATS) && araddr[port][LINE_SHIFT-1:0] == '0)
+    else $error("read burst is not INCR of at most 64 aligned beats");
+
+    assert_ar_page :
+    assert property (arvalid[port] |-> {1'b0, araddr[port][11:LINE_SHIFT]} + 7'(arlen[port]) < 7'd64)
+    else $error("read burst crosses a 4 KiB boundary");
+
+    assert_r_ready :
+    assert property ($past(rst_n) |-> rready[port])
+    else $error("RREADY low out of reset");
+
+    // Returned beats match the burst they land in
+    assert_kv_region :
+    assert property (kv_beat[port] |-> kv_in_flight[port])
+    else $error("KV beat for a region with no burst in flight");
+
+    assert_kv_last :
+    assert property (kv_beat[port] |-> kv_last[port] == kv_expected_last[port])
+    else $error("RLAST does not match the burst length");
+
+    assert_side_space :
+    assert property (side_beat[port] |-> side_space[port])
+    else $error("side read beat arrived without reserved space");
+
+    assert_drain_space :
+    assert property (drain_push[port] |-> drain_space[port])
+    else $error("drain pushed into a full output FIFO");
+
+    // Plane stream towards the decoder
+    assert_beat_held :
+    assert property (beat_valid[port] && !beat_ready[port] |=> beat_valid[port] && $stable(
+        beat_data[port]
+    ) && $stable(
+        beat_plane[port]
+    ) && $stable(
+        beat_sop[port]
+    ) && $stable(
+        beat_eop[port]
+    ) && $stable(
+        beat_job_end[port]
+    ))
+    else $error("plane beat dropped or changed before it was taken");
+
+    assert_job_end_alone :
+    assert property (beat_valid[port] && beat_job_end[port] |-> !beat_sop[port] && !beat_eop[port])
+    else $error("job end beat marked as plane data");
+  end
+
+  // Side read requests are 1 to 64 beats inside one 4 KiB page
+  for (genvar client = 0; client < SIDE_CLIENTS; client++) begin : g_side
+    assert_side_request :
+    assert property (side_req_valid[client] |-> side_req_beats[client] != '0 &&
+                     side_req_beats[client] <= BEATS_W'(MAX_BURST_BEATS) &&
+                     {1'b0, side_req_addr[client][11:LINE_SHIFT]} + side_req_beats[client] <= 7'd64 &&
+                     side_req_addr[client][LINE_SHIFT-1:0] == '0)
+    else $error("side read request empty, too long, unaligned or across 4 KiB");
+
+    assert_side_held :
+    assert property (side_req_valid[client] && !side_req_ready[client] |=> side_req_valid[client] &&
+                     $stable(
+        side_req_addr[client]
+    ) && $stable(
+        side_req_beats[client]
+    ))
+    else $error("side read request dropped or changed before it was taken");
+  end
+
+  assert_xlat_held :
+  assert property (xlat_req_valid && !xlat_req_ready |=> xlat_req_valid)
+  else $error("translation request dropped before it was taken");
+
+  assert_event_kind :
+  assert property (ev_valid |-> ev_kind == EV_ERROR)
+  else $error("fetch sent an event other than an error");
+
+endmodule
