@@ -1,0 +1,35 @@
+// Completion writer checker
+
+module sk_queue_record_chk
+  import sk_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    record_start,
+    input logic                    ring_full,
+    input logic                    b_valid,
+    input logic                    order_valid,
+    input logic [RING_INDEX_W-1:0] issue_tail,
+    input logic [RING_INDEX_W-1:0] cring_tail,
+    input logic [RING_INDEX_W-1:0] index_mask
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Ring space and responses
+  assert_not_full :
+  assert property (record_start |-> !ring_full)
+  else $error("record started into a full completion ring");
+
+  assert_response_expected :
+  assert property (b_valid |-> order_valid)
+  else $error("record B response with no record outstanding");
+
+  assert_outstanding_bound :
+  assert property (((issue_tail - cring_tail) & index_mask) <= RING_INDEX_W'(JOBS))
+  else $error("more records in flight than table entries");
+
+endmodule
