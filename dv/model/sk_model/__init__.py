@@ -1,0 +1,80 @@
+"""Samarkand-PAE transaction-level model."""
+
+from . import arith, attention, codec, formats
+from .attention import AttentionJob
+from .codec import DecodeError, compress_page, decode_plane, decode_planes, encode_plane, encode_planes
+from .engine import Access, Engine, JobResult, TranslationTracker, Write
+from .memory import SparseMemory, read_array, read_u32, read_u64, snapshot, write_array, write_u32, write_u64
+from .queues import Expectation, QueueModel, Ring, completion_ring_full, read_records
+from .registers import Register, RegisterFile, register_map
+from .scoreboard import compare_expectation, compare_job, compare_memories, compare_write, ignored_ranges
+from .spec import (
+    DEFAULT_BUILD,
+    SMALL_BUILD,
+    AttentionDescriptor,
+    BlockEntry,
+    BuildParams,
+    CopyDescriptor,
+    Descriptor,
+    EngineState,
+    InvalidateDescriptor,
+    Opcode,
+    PageFormat,
+    Record,
+    SlotConfig,
+    Status,
+)
+
+__all__ = [
+    "DEFAULT_BUILD",
+    "SMALL_BUILD",
+    "Access",
+    "AttentionDescriptor",
+    "AttentionJob",
+    "BlockEntry",
+    "BuildParams",
+    "CopyDescriptor",
+    "DecodeError",
+    "Descriptor",
+    "Engine",
+    "EngineState",
+    "Expectation",
+    "InvalidateDescriptor",
+    "JobResult",
+    "Opcode",
+    "PageFormat",
+    "QueueModel",
+    "Record",
+    "Register",
+    "RegisterFile",
+    "Ring",
+    "SlotConfig",
+    "SparseMemory",
+    "Status",
+    "TranslationTracker",
+    "Write",
+    "arith",
+    "attention",
+    "codec",
+    "compare_expectation",
+    "compare_job",
+    "compare_memories",
+    "compare_write",
+    "completion_ring_full",
+    "compress_page",
+    "decode_plane",
+    "decode_planes",
+    "encode_plane",
+    "encode_planes",
+    "formats",
+    "ignored_ranges",
+    "read_array",
+    "read_records",
+    "read_u32",
+    "read_u64",
+    "register_map",
+    "snapshot",
+    "write_array",
+    "write_u32",
+    "write_u64",
+]

@@ -1,0 +1,1 @@
+"""Testbench components for sk_top."""

@@ -1,0 +1,393 @@
+"""Verilator builds and cocotb runs of sk_top."""
+
+import fcntl
+import hashlib
+import os
+import shlex
+import subprocess
+import sys
+import time
+from contextlib import contextmanager
+from dataclasses import dataclass
+from pathlib import Path
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+TB_DIRS = [REPO_ROOT / "dv" / "tb", REPO_ROOT / "dv" / "model", REPO_ROOT / "dv" / "tests"]
+TOPLEVEL = "sk_top"
+WAIVER_FILE = Path("scripts") / "lint_waivers.vlt"
+SIMULATION_LISTS = (Path("ram") / "sim" / "sim.f",)
+TIMESCALE = ("1ns", "1ps")
+DEFAULT_JOBS = 2
+DEFAULT_SIM_TIMEOUT = 3600
+
+for folder in TB_DIRS:
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+
+class BuildError(RuntimeError):
+    pass
+
+
+@dataclass(frozen=True)
+class BuildConfig:
+    lanes: int = 512
+    max_head_dim: int = 256
+    max_bursts: int = 8
+    btc_entries: int = 256
+    filelist: str = "build_default.f"
+
+    @property
+    def parameters(self):
+        return {
+            "LANES": self.lanes,
+            "MAX_HEAD_DIM": self.max_head_dim,
+            "MAX_BURSTS": self.max_bursts,
+            "BTC_ENTRIES": self.btc_entries,
+        }
+
+    @property
+    def name(self):
+        stem = Path(self.filelist).stem.removeprefix("build_")
+        return f"{stem}_l{self.lanes}_d{self.max_head_dim}_b{self.max_bursts}_c{self.btc_entries}"
+
+    def plusargs(self):
+        return [f"+sk_{key.lower()}={value}" for key, value in self.parameters.items()] + [f"+sk_build={self.name}"]
+
+
+DEFAULT_BUILD = BuildConfig()
+SMALL_BUILD = BuildConfig(lanes=64, max_head_dim=64, max_bursts=1, btc_entries=16, filelist="build_small.f")
+
+# One parameter moved from the default at a time, covering each range
+SWEEP_BUILDS = (
+    BuildConfig(lanes=64),
+    BuildConfig(lanes=128),
+    BuildConfig(lanes=256),
+    BuildConfig(max_head_dim=64),
+    BuildConfig(max_head_dim=128),
+    BuildConfig(max_bursts=1),
+    BuildConfig(max_bursts=4),
+    BuildConfig(btc_entries=16),
+    BuildConfig(btc_entries=64),
+)
+
+
+def rtl_root():
+    root = Path(os.environ.get("SK_RTL_ROOT", REPO_ROOT / "rtl"))
+    if not root.is_absolute():
+        root = REPO_ROOT / root
+    return root.resolve()
+
+
+def build_root():
+    root = Path(os.environ.get("SK_BUILD_DIR", REPO_ROOT / "build" / "sim"))
+    if not root.is_absolute():
+        root = REPO_ROOT / root
+    return root.resolve()
+
+
+def build_jobs():
+    return int(os.environ.get("SK_BUILD_JOBS", DEFAULT_JOBS))
+
+
+def log(message):
+    print(f"[sk_tb] {message}", flush=True)
+
+
+@dataclass
+class SourceSet:
+    sources: list
+    includes: list
+    defines: dict
+    control_files: list
+    parameters: dict = None
+
+
+def _resolve(path_text, base):
+    path = Path(os.path.expandvars(path_text))
+    if not path.is_absolute():
+        path = base / path
+    return path.resolve()
+
+
+def _locate(token, bases, origin):
+    for base in bases:
+        candidate = _resolve(token, base)
+        if candidate.exists():
+            return candidate
+    raise BuildError(f"{origin}: {token} not found under any of {', '.join(str(base) for base in bases)}")
+
+
+def read_filelist(path, root=None, sources=None, relative_to_file=False):
+    """Parse a Verilator-style .f file.
+
+    Relative paths are looked up in the repository holding the RTL root, then in
+    the RTL root, then beside the file list; a file list included with -F looks
+    beside itself first, as Verilator does.
+    """
+    root = rtl_root() if root is None else root
+    path = Path(path)
+    if not path.is_absolute():
+        path = _locate(str(path), [root, root.parent], "file list")
+    if not path.is_file():
+        raise BuildError(f"file list {path} not found")
+    if sources is None:
+        sources = SourceSet([], [], {}, [], {})
+    bases = [root.parent, root, path.parent]
+    if relative_to_file:
+        bases = [path.parent] + bases
+    tokens = []
+    for line in path.read_text().splitlines():
+        line = line.split("//", 1)[0].split("#", 1)[0]
+        tokens.extend(shlex.split(line))
+
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        index += 1
+        if token in ("-f", "-F"):
+            nested_bases = [path.parent] + bases if token == "-F" else bases
+            nested = _locate(tokens[index], nested_bases, path)
+            index += 1
+            read_filelist(nested, root, sources, relative_to_file=token == "-F")
+        elif token.startswith("+incdir+"):
+            sources.includes.extend(_locate(part, bases, path) for part in token[len("+incdir+") :].split("+") if part)
+        elif token.startswith("-I"):
+            sources.includes.append(_locate(token[2:], bases, path))
+        elif token.startswith("+define+"):
+            for part in token[len("+define+") :].split("+"):
+                if part:
+                    key, _, value = part.partition("=")
+                    sources.defines[key] = value
+        elif token.startswith("-D"):
+            key, _, value = token[2:].partition("=")
+            sources.defines[key] = value
+        elif token.startswith("-G"):
+            key, _, value = token[2:].partition("=")
+            sources.parameters[key] = value
+        elif token.startswith("-") or token.startswith("+"):
+            raise BuildError(f"{path}: option {token} is not supported in a file list")
+        else:
+            source = _locate(token, bases, path)
+            target = sources.control_files if source.suffix == ".vlt" else sources.sources
+            if source not in target:
+                target.append(source)
+    return sources
+
+
+def collect_sources(config, checkers=True):
+    """Sources of one build, with the lint waivers and with the checkers unless the file list has them.
+
+    The checkers come from checkers/checkers.f under the RTL root, or else from
+    every .sv file in checkers/, bind files last.
+    """
+    root = rtl_root()
+    sources = read_filelist(config.filelist, root)
+
+    # Check that parameters set in the file list agree with the build
+    for key, value in sources.parameters.items():
+        wanted = config.parameters.get(key)
+        if wanted is not None and str(wanted) != value:
+            raise BuildError(f"{config.filelist} sets {key}={value}, the build {config.name} needs {wanted}")
+
+    # Add the behavioural models of the RAM macros
+    for simulation_list in SIMULATION_LISTS:
+        path = root / simulation_list
+        if path.is_file():
+            read_filelist(path, root, sources, relative_to_file=True)
+
+    # Apply the project lint waivers, because the build runs with -Wall and warnings are fatal
+    waivers = root.parent / WAIVER_FILE
+    if waivers.is_file() and waivers.resolve() not in sources.control_files:
+        sources.control_files.insert(0, waivers.resolve())
+    if not checkers:
+        return sources
+    checker_dir = root / "checkers"
+    if any(checker_dir in path.parents for path in sources.sources):
+        log("checkers come from the file list")
+        return sources
+    checker_list = checker_dir / "checkers.f"
+    if checker_list.is_file():
+        before = len(sources.sources)
+        read_filelist(checker_list, root, sources, relative_to_file=True)
+        log(f"{len(sources.sources) - before} checker files from {checker_list}")
+        return sources
+    found = sorted(checker_dir.glob("*.sv")) if checker_dir.is_dir() else []
+    binds = [path for path in found if "bind" in path.name]
+    for path in [p for p in found if p not in binds] + binds:
+        if path.resolve() not in sources.sources:
+            sources.sources.append(path.resolve())
+    log(f"{len(found)} checker files under {checker_dir}")
+    return sources
+
+
+def build_args(jobs):
+    return [
+        "-Wall",
+        "--assert",
+        "--x-assign",
+        "unique",
+        "--x-initial",
+        "unique",
+        "--verilate-jobs",
+        str(jobs),
+    ]
+
+
+def _tool_versions():
+    import cocotb
+
+    verilator = subprocess.run(["verilator", "--version"], capture_output=True, text=True, check=False)
+    return f"cocotb {cocotb.__version__} {verilator.stdout.strip()}"
+
+
+def _fingerprint(config, sources, args, waves):
+    digest = hashlib.sha256()
+    digest.update(repr((config, args, waves, sorted(sources.defines.items()), TIMESCALE, _tool_versions())).encode())
+    for path in sources.control_files + sources.sources + sorted(sources.includes):
+        digest.update(str(path).encode())
+        if path.is_file():
+            digest.update(path.read_bytes())
+        elif path.is_dir():
+            for item in sorted(path.iterdir()):
+                if item.is_file():
+                    digest.update(item.name.encode() + item.read_bytes())
+    return digest.hexdigest()
+
+
+@contextmanager
+def _locked(folder):
+    folder.mkdir(parents=True, exist_ok=True)
+    with open(folder / ".lock", "w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+
+
+def build_dir_for(config, waves=False):
+    return build_root() / (config.name + ("_waves" if waves else ""))
+
+
+def build(config=DEFAULT_BUILD, waves=False, checkers=True):
+    """Build sk_top for config once, reusing the build while its inputs are unchanged."""
+    import cocotb_tools.runner as cocotb_runner
+
+    folder = build_dir_for(config, waves)
+    jobs = build_jobs()
+    sources = collect_sources(config, checkers)
+    args = build_args(jobs)
+    stamp = folder / "sk_build.stamp"
+    binary = folder / TOPLEVEL
+    with _locked(folder):
+        key = _fingerprint(config, sources, args, waves)
+        if binary.is_file() and stamp.is_file() and stamp.read_text() == key:
+            log(f"reusing build {folder}")
+            return folder
+
+        log(f"building {config.name} from {len(sources.sources)} sources into {folder} ({jobs} jobs)")
+        started = time.monotonic()
+        stamp.unlink(missing_ok=True)
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs
+        runner = cocotb_runner.get_runner("verilator")
+        try:
+            runner.build(
+                sources=sources.control_files + sources.sources,
+                includes=sources.includes,
+                defines=sources.defines,
+                parameters=config.parameters,
+                build_args=args,
+                hdl_toplevel=TOPLEVEL,
+                build_dir=folder,
+                timescale=TIMESCALE,
+                waves=waves,
+                log_file=folder / "build.log",
+            )
+        except (RuntimeError, SystemExit) as error:
+            tail = _tail(folder / "build.log")
+            raise BuildError(f"Verilator build of {config.name} failed: {error}\n{tail}") from None
+        stamp.write_text(key)
+        log(f"built {config.name} in {time.monotonic() - started:.0f} s")
+    return folder
+
+
+def _tail(path, lines=40):
+    if not path.is_file():
+        return ""
+    return "\n".join(path.read_text(errors="replace").splitlines()[-lines:])
+
+
+def _timed_runner(seconds):
+    import cocotb_tools.runner as cocotb_runner
+
+    class TimedVerilator(cocotb_runner.Verilator):
+        def _get_sim_cmd_prefix(self):
+            return ["timeout", "--kill-after=30", str(seconds)] + super()._get_sim_cmd_prefix()
+
+    return TimedVerilator()
+
+
+def run_cocotb(test_module, config=DEFAULT_BUILD, testcase=None, seed=1, plusargs=(), waves=False, timeout=None, checkers=True):
+    """Run the cocotb tests of test_module (a module name or a list) against the build for config; fail unless every test passed."""
+    from cocotb_tools.check_results import get_results
+
+    folder = build(config, waves=waves, checkers=checkers)
+    modules = [test_module] if isinstance(test_module, str) else list(test_module)
+    label = "+".join(modules) if testcase is None else f"{'+'.join(modules)}.{testcase}"
+    test_dir = folder / "runs" / f"{label}.seed{seed}"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    results.unlink(missing_ok=True)
+    seconds = int(timeout or os.environ.get("SK_SIM_TIMEOUT", DEFAULT_SIM_TIMEOUT))
+
+    # Start every run from random flop and memory contents
+    all_plusargs = [
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{seed + 1}",
+        f"+sk_seed={seed}",
+        *config.plusargs(),
+        *plusargs,
+    ]
+    log(f"running {label} on {config.name} seed {seed} in {test_dir}")
+    started = time.monotonic()
+    runner = _timed_runner(seconds)
+    exit_code = 0
+    try:
+        runner.test(
+            test_module=modules,
+            hdl_toplevel=TOPLEVEL,
+            hdl_toplevel_lang="verilog",
+            testcase=testcase,
+            seed=seed,
+            plusargs=all_plusargs,
+            build_dir=folder,
+            test_dir=test_dir,
+            results_xml=str(results),
+            waves=waves,
+            timescale=TIMESCALE,
+        )
+    except SystemExit as error:
+        exit_code = error.code if isinstance(error.code, int) else 1
+    except RuntimeError:
+        exit_code = 1
+    try:
+        tests, failed = get_results(results)
+    except RuntimeError as error:
+        raise AssertionError(f"{label}: simulator exit code {exit_code} (124 is the {seconds} s time-out), {error}") from None
+    log(f"{label}: {tests - failed} passed, {failed} failed in {time.monotonic() - started:.0f} s")
+    if tests == 0:
+        raise AssertionError(f"{label}: no cocotb test ran")
+    if failed:
+        raise AssertionError(f"{label}: {failed} of {tests} cocotb tests failed, see {test_dir}")
+    if exit_code:
+        raise AssertionError(f"{label}: simulator exit code {exit_code}")
+    return results
+
+
+def plusarg_int(name, default):
+    """Integer plusarg passed by run_cocotb, read inside the simulation."""
+    import cocotb
+
+    value = cocotb.plusargs.get(name)
+    return default if value is None else int(value)

@@ -1,0 +1,177 @@
+"""Memory behaviour and resets around traffic."""
+
+import cocotb
+import numpy as np
+import pytest
+
+from sk_tb import host as regs
+from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
+from sk_tb.bench import Bench
+from sk_tb.env import TopEnv
+from sk_tb.host import SlotConfig, frame_shift_for
+from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
+
+FRAME_SHIFT = frame_shift_for([SlotConfig(head_dim=256, page=64)])
+FIRST_REGION = dict(buffer_base=0x1000_0000, kv_base=0x4000_0000)
+SECOND_REGION = dict(buffer_base=0x2000_0000, kv_base=0x8000_0000)
+
+
+def head_dim_for_build(wanted):
+    return min(wanted, plusarg_int("sk_max_head_dim", 256))
+
+
+async def mixed_traffic(bench, rng, sequence_base, decode_tokens=300):
+    """Decode, appending decode and prefill jobs on every ring; returns the jobs."""
+    head_dim = head_dim_for_build(128)
+    configs = [
+        SlotConfig(head_dim=head_dim, group=8, page=16),
+        SlotConfig(head_dim=head_dim_for_build(64), group=4, page=32, causal=True),
+        SlotConfig(head_dim=head_dim, group=16, page=64, window=100),
+    ]
+    for slot, config in enumerate(configs):
+        await bench.program_slot(slot, config)
+    jobs = []
+    for queue in range(4):
+        slot = queue % len(configs)
+        config = configs[slot]
+        seq = bench.host.new_sequence(sequence_base + queue, config)
+        bench.host.fill_random(seq, decode_tokens, rng)
+        jobs.append(await bench.submit(queue, bench.attention(seq, slot, rng), label=f"ring {queue} decode"))
+        qpos0 = seq.length
+        new = bench.new_rows(seq, 2, rng)
+        appending = bench.attention(seq, slot, rng, qtok=2, qpos0=qpos0, new=new)
+        jobs.append(await bench.submit(queue, appending, label=f"ring {queue} appending decode"))
+        qtok = 64 // config.group
+        prefill = bench.attention(seq, slot, rng, qtok=qtok, start=0, end=seq.length, qpos0=seq.length - qtok)
+        jobs.append(await bench.submit(queue, prefill, label=f"ring {queue} {qtok}-token chunk"))
+    return jobs
+
+
+@cocotb.test()
+async def heavy_backpressure(dut):
+    reads = ReadPortConfig(latency=100, latency_jitter=300, arready_stall=0.3, rvalid_gap=0.3)
+    writes = WritePortConfig(awready_stall=0.4, wready_stall=0.4, b_latency=10, b_latency_jitter=300, bvalid_gap=0.5)
+    env = await TopEnv(dut, read_config=reads, write_config=writes).start()
+    bench = Bench(env, frame_shift=FRAME_SHIFT)
+    await bench.setup()
+    rng = np.random.default_rng(51)
+    await mixed_traffic(bench, rng, 500)
+    await bench.wait()
+    bench.check()
+    await env.finish()
+
+
+@cocotb.test()
+async def interleaved_read_data(dut):
+    reads = ReadPortConfig(latency=150, latency_jitter=60, interleave=True, rvalid_gap=0.1)
+    env = await TopEnv(dut, read_config=reads).start()
+    bench = Bench(env, frame_shift=FRAME_SHIFT)
+    await bench.setup()
+    rng = np.random.default_rng(52)
+    await mixed_traffic(bench, rng, 520)
+    await bench.wait()
+    bench.check()
+    await env.finish()
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    env = await TopEnv(dut).start()
+    bench = Bench(env, frame_shift=FRAME_SHIFT, **FIRST_REGION)
+    await bench.setup()
+    rng = np.random.default_rng(53)
+    await mixed_traffic(bench, rng, 540, decode_tokens=900)
+
+    # Reset the block and the memory path while bursts are open on every port
+    deadline = env.cycle + 50_000
+    while not all(port.outstanding for port in (env.mem.r0, env.mem.r1)) or not env.mem.w.log:
+        assert env.cycle < deadline, "traffic never reached both read ports and the write port"
+        await env.cycles(32)
+    await env.cycles(500)
+    open_bursts = [port.outstanding for port in env.mem.ports]
+    await bench.collect()
+    done = sum(1 for job in bench.jobs.values() if job.record is not None)
+    bench.log.info("reset at cycle %d with %s bursts open, %d of %d jobs done", env.cycle, open_bursts, done, len(bench.jobs))
+    reset_cycle = env.cycle
+    await env.reset(16)
+
+    # Check that the rings restarted empty
+    for queue in range(4):
+        assert await env.apb.read(regs.ring_register(queue, regs.RING_HEAD)) == 0
+        assert await env.apb.read(regs.ring_register(queue, regs.RING_TAIL)) == 0
+    assert await env.apb.read(regs.REG_CRING_TAIL) == 0
+    assert await env.apb.read(regs.REG_CTRL) == 0
+
+    # A fresh host in other buffers; every job must match the model
+    fresh = Bench(env, name="fresh", frame_shift=FRAME_SHIFT, **SECOND_REGION)
+    await fresh.setup()
+    await mixed_traffic(fresh, np.random.default_rng(54), 560)
+    await fresh.wait()
+    fresh.check(memory=False)
+
+    # Nothing of the old jobs may be written after the reset
+    late = [txn for txn in env.mem.w.log if txn.issue_cycle > reset_cycle and txn.addr < SECOND_REGION["buffer_base"]]
+    assert not late, f"{len(late)} writes into the old buffers after the reset, first {late[0]}"
+    await env.finish()
+
+
+@cocotb.test()
+async def doorbell_in_first_cycle_after_reset(dut):
+    env = await TopEnv(dut).start()
+    rng = np.random.default_rng(55)
+    for access in ("read", "doorbell"):
+        bench = Bench(env, name=f"first_{access}", frame_shift=FRAME_SHIFT)
+        config = SlotConfig(head_dim=head_dim_for_build(64), group=4, page=16)
+        seq = bench.host.new_sequence(7, config)
+        bench.host.fill_random(seq, 40, rng)
+        bench.host.slots[0] = config
+
+        # Ring 1 keeps its reset base (address 0) and size, so its descriptor 0 is placed there now
+        bench.host.rings[1] = 0
+        bench.host.ring_size[1] = 16
+        descriptor = bench.attention(seq, 0, rng, qtok=2)
+        descriptor.generation = 1
+        job = bench.place(1, descriptor, label=f"job announced in the first cycle ({access})", model=False)
+
+        tasks = []
+
+        def first_cycle():
+            if access == "read":
+                tasks.append(env.apb.start_read(regs.REG_ID))
+            tasks.append(env.apb.start_write(regs.ring_register(1, regs.RING_TAIL), 1))
+
+        await env.reset(8, before_release=first_cycle)
+        results = [await task for task in tasks]
+        first = env.apb.accesses[-len(tasks)]
+        assert first.wait_states == 1, f"{first}: {first.wait_states} wait states in the first cycle after reset"
+        if access == "read":
+            assert results[0] == regs.ID_VALUE, f"ID read 0x{results[0]:08x} in the first cycle after reset"
+        status = await env.apb.read(regs.ring_register(1, regs.RING_STATUS))
+        assert not status & regs.RING_STATUS_EMPTY, f"ring 1 STATUS 0x{status:x} after a first-cycle doorbell"
+
+        # Program everything else, then enable and check the job
+        await env.apb.write(regs.REG_KV_BASE_LO, bench.host.pages.kv_base & 0xFFFFFFFF)
+        await env.apb.write(regs.REG_KV_BASE_HI, bench.host.pages.kv_base >> 32)
+        await env.apb.write(regs.REG_FRAME_SHIFT, bench.host.pages.frame_shift)
+        bench.engine.state.kv_base = bench.host.pages.kv_base
+        bench.engine.state.frame_shift = bench.host.pages.frame_shift
+        bench.host.cring_size = 16
+        bench.host.cring_base = bench.host.buffers.alloc(16 * regs.RECORD_BYTES)
+        await env.apb.write(regs.REG_CRING_BASE_LO, bench.host.cring_base & 0xFFFFFFFF)
+        await env.apb.write(regs.REG_CRING_BASE_HI, bench.host.cring_base >> 32)
+        await env.apb.write(regs.REG_CRING_SIZE, 4)
+        await env.apb.write(regs.REG_IRQ_ENABLE, regs.IRQ_COMPLETION | regs.IRQ_ERROR)
+        await bench.program_slot(0, config)
+        bench.run_model(job)
+        bench.expect_status(job, regs.Status.SUCCESS)
+        await env.apb.write(regs.REG_CTRL, regs.CTRL_ENABLE)
+        await bench.wait()
+        bench.check(memory=False)
+        bench.log.info("first-cycle %s after reset: job completed and matched", access)
+    await env.finish()
+
+
+@pytest.mark.sim
+@pytest.mark.parametrize("config", [DEFAULT_BUILD, SMALL_BUILD], ids=["default", "small"])
+def test_memory(config):
+    run_cocotb("test_memory", config, seed=1)
