@@ -1,0 +1,126 @@
+// New row reads into the forward buffer
+
+module sk_append_copy_fill
+  import sk_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              setup,
+    input  logic           [      ADDR_W-1:0] new_addr,
+    input  logic           [             4:0] new_rows,
+    input  logic           [             1:0] row_shift_next,
+    input  logic           [             4:0] rows_total,
+    input  logic           [     SLICE_W-1:0] slice_last,
+    input  logic                              stop,
+           sk_rd_if.client                    new_rd,
+    output logic                              fill_enable   [2],
+    output logic           [TILE_TOKEN_W-1:0] fill_row,
+    output logic           [     SLICE_W-1:0] fill_slice,
+    output logic           [      DATA_W-1:0] fill_data,
+    output logic                              fill_done,
+    output logic                              read_error,
+    output logic                              reads_idle
+);
+
+  localparam int PageBeats = 4096 / BEAT_BYTES;
+  localparam int ReadBeatsWidth = 9;
+
+  logic [        ADDR_W-1:0] read_addr;
+  logic [ReadBeatsWidth-1:0] read_left;
+  logic [ReadBeatsWidth-1:0] read_out;
+  logic [ReadBeatsWidth-1:0] read_total;
+  logic [ReadBeatsWidth-1:0] setup_total;
+  logic [ReadBeatsWidth-1:0] fill_count;
+  logic                      read_take;
+  logic                      rsp_take;
+  logic [        ADDR_W-1:0] next_addr;
+  logic [ReadBeatsWidth-1:0] next_left;
+
+  assign read_take = new_rd.req_valid && new_rd.req_ready;
+  assign rsp_take = new_rd.rsp_valid && new_rd.rsp_ready;
+  assign next_addr = read_addr + ADDR_W'({new_rd.req_beats, LINE_SHIFT'(0)});
+  assign next_left = read_left - ReadBeatsWidth'(new_rd.req_beats);
+  assign setup_total = ReadBeatsWidth'({new_rows, 1'b0}) << row_shift_next;
+
+  // Split reads at 64 beats and 4 KiB
+  function automatic logic [BEATS_W-1:0] split_beats(logic [11:LINE_SHIFT] line,
+                                                     logic [ReadBeatsWidth-1:0] left);
+    logic [BEATS_W-1:0] to_boundary;
+    to_boundary = BEATS_W'(PageBeats) - BEATS_W'(line);
+    return (ReadBeatsWidth'(to_boundary) < left) ? to_boundary : BEATS_W'(left);
+  endfunction
+
+  // Offer reads until the rows are requested or the job stops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      new_rd.req_valid <= 1'b0;
+      new_rd.rsp_ready <= 1'b0;
+    end else begin
+      new_rd.rsp_ready <= 1'b1;
+      if (setup) begin
+        new_rd.req_valid <= 1'b1;
+      end else if (read_take) begin
+        new_rd.req_valid <= next_left != '0 && !stop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      read_addr <= new_addr;
+      read_left <= setup_total;
+      read_total <= setup_total;
+      new_rd.req_addr <= new_addr;
+      new_rd.req_beats <= split_beats(new_addr[11:LINE_SHIFT], setup_total);
+    end else if (read_take) begin
+      read_addr <= next_addr;
+      read_left <= next_left;
+      new_rd.req_addr <= next_addr;
+      new_rd.req_beats <= split_beats(next_addr[11:LINE_SHIFT], next_left);
+    end
+  end
+
+  // Count beats in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_out <= '0;
+    end else begin
+      read_out <= read_out + (read_take ? ReadBeatsWidth'(new_rd.req_beats) : '0) -
+          ReadBeatsWidth'(rsp_take);
+    end
+  end
+
+  assign reads_idle = !new_rd.req_valid && read_out == '0;
+  assign read_error = rsp_take && new_rd.rsp_error;
+
+  // Step through K rows, then V rows
+  logic fill_plane;
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      fill_plane <= 1'b0;
+      fill_row   <= '0;
+      fill_slice <= '0;
+      fill_count <= '0;
+    end else if (rsp_take) begin
+      fill_count <= fill_count + 1'b1;
+      if (fill_slice == slice_last) begin
+        fill_slice <= '0;
+        if (5'(fill_row) == rows_total - 1'b1) begin
+          fill_row   <= '0;
+          fill_plane <= 1'b1;
+        end else begin
+          fill_row <= fill_row + 1'b1;
+        end
+      end else begin
+        fill_slice <= fill_slice + 1'b1;
+      end
+    end
+  end
+
+  assign fill_enable[0] = rsp_take && !fill_plane;
+  assign fill_enable[1] = rsp_take && fill_plane;
+  assign fill_data = new_rd.rsp_data;
+  assign fill_done = fill_count == read_total;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/decoder/sk_page_decoder.sv
