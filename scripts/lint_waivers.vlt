@@ -1,0 +1,3 @@
+`verilator_config
+
+// Lint waivers, each with the reason it is safe
