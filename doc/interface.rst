@@ -854,8 +854,8 @@ You must follow these rules, because the engine cannot see your block tables cha
 
 - To grow a sequence, write the new entry as valid before you announce the job that needs it. No invalidation is needed.
 - To change or free a valid entry, rewrite the entry, invalidate by sequence and wait for the invalidation's record before you reuse the old page.
-- To move a block table or reuse a sequence ID, wait until every queued or running job that carries the old table address or the old ID has completed, then invalidate by sequence, and only then announce jobs with the new table or ID.
-- To migrate a page, copy (or compress) it to the new frame and wait for the record, rewrite the entry, invalidate by sequence and wait for that record, then free the old frame. When the page still receives new rows, hold back that sequence's jobs from before the copy until the invalidation completes.
+- To move a block table or reuse a sequence ID, wait until every queued or running job that carries the old table address or the old ID has completed, then invalidate by sequence, and announce jobs with the new table or ID only after the invalidation's record, or behind the invalidation on the same ring. A job dispatched before the invalidation takes effect can hit the old cache entries.
+- To migrate a page, copy (or compress) it to the new frame and wait for the record, rewrite the entry, invalidate by sequence and wait for that record, then free the old frame. When the page still receives new rows, hold back that sequence's jobs from before the copy until the invalidation completes, and place the copy on the ring that carries the sequence's jobs, behind the last job already announced. A copy on another ring could be dispatched ahead of a queued appending job and miss its row.
 - For copy-on-write of a shared prefix page, copy the page to a new frame, wait for the record, point the entry of the sequence that writes at the new frame, and invalidate that sequence before its next append to that block.
 
 Reset
