@@ -1,0 +1,14 @@
+`verilator_config
+
+// This testbench builds only the three arrays, so constants of the shared packages that other units use stay unused here
+lint_off -rule UNUSEDPARAM -file "*/sk_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/sk_arith_pkg.sv"
+
+// Release and append state of the context bus belong to finalize and the append engine, which are not built here
+lint_off -rule UNUSEDSIGNAL -file "*/sk_ctx_if.sv"
+
+// Checkers start from an initial value so they stay quiet until the first reset; they are simulation-only
+lint_off -rule PROCASSINIT -file "*rtl/checkers/*"
+
+// The completion record field "queue" is fixed by the shared package
+lint_off -rule SYMRSVDWORD -file "*/sk_pkg.sv" -match "*queue*"

@@ -1,0 +1,5 @@
+rtl/score/sk_score_kbuf.sv
+rtl/score/sk_score_qload.sv
+rtl/score/sk_score_mac.sv
+rtl/score/sk_score_drain.sv
+rtl/score/sk_score_array.sv
