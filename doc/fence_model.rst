@@ -131,7 +131,7 @@ The architecture leaves the following open. The models take them as stated, and 
 Findings
 --------
 
-The models found three faults in the protocol as stated. Each fix is in the model, stays within the architecture's intent and is listed in the table of test scenarios.
+The models found three faults in the protocol as stated. Each fix is in the model, stays within the architecture's intent and is listed in the table of test scenarios. The last column names the test that covers the fix in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -141,21 +141,29 @@ The models found three faults in the protocol as stated. Each fix is in the mode
      - Fault
      - Severity
      - Fix
+     - Test
    * - F1
      - message
      - A translation that has issued some of its bursts before the flip keeps issuing after it. The fence then waits for bursts issued after the invalidation, up to a whole plane behind the K stream.
      - medium (fence latency, no corruption)
      - After the engine has seen the flip, an old-epoch translation issues no further burst. It is released when its issued bursts return, and the page is looked up again for the remaining bursts.
+     - ``flip_between_planes`` and ``random_flips`` in ``dv/units/fetch/test_fetch.py``, and the assertion ``assert_kv_epoch`` in ``rtl/checkers/sk_kv_fetch_chk.sv``.
    * - F2
      - pipeline
      - A lookup that misses in L1 in the W2 cycle of the walk for its line merges into that walk, which is gone in the next cycle. The lookup is never answered and its job hangs.
      - high (hang)
      - The W2 fill also answers an L1 miss on its line in the same cycle, counted in the epoch of that cycle.
+     - ``t2_miss_in_fill_cycle`` in ``dv/units/walker/test_walker.py``.
    * - F3
      - pipeline
      - A lookup in L0 reads the RAM in the cycle a fill writes its way. In L1 it sees the new valid bit with the old tag and page. After an invalidation the old page is handed over in the new epoch, the fence does not wait for it, and the page is freed while it is used.
      - high (use after free)
      - A fill forwards its tag and page into the L0 read of the same cycle (the RAM returns the old word).
+     - ``t3_lookup_meets_fill_write`` in ``dv/units/walker/test_walker.py``.
+
+The RTL walker answers an L1 miss in the commit cycle of its line with a new walk instead of the fill, which the fix of F2 allows as a replay. It installs a line over several cycles and answers lookups from the committed line meanwhile. Each installed word is forwarded to a read of its set in the install cycle, so the fix of F3 holds in every install cycle.
+
+The fetch engine applies the fix of F1 per translation slot. When it sees the flip, a used old-epoch translation with work left is set aside and stays counted until its issued bursts return, while the slot looks the block up again. A plane cut by the flip resumes in the new page after the beats already issued. If the new entry has another format, or for a compressed plane another length, the rest of the plane cannot be read, and the job fails with format mismatch (``flip_changes_format`` in ``dv/units/fetch/test_fetch.py``). The assertion ``assert_kv_epoch`` checks every burst in the cycle the read port takes it from the issue engine. From that cycle on the burst is outstanding and the fence waits for it, even when ARREADY holds it back past a flip.
 
 Trace of F1, shortened:
 
@@ -246,7 +254,7 @@ The models assume that the host follows these procedures. A host that breaks one
 Test scenarios
 --------------
 
-Each counterexample gives one scenario. A walker unit test replays the cycle-level ones and a top-level test the transaction-level ones. The expected outcome is that of the fixed protocol.
+Each counterexample gives one scenario. The expected outcome is that of the fixed protocol, and the last column names the test that covers it. The walker tests sweep the cycle offsets around each scenario, and those of T2, T3 and T6 check that the sweep hits the cycle of the counterexample. T7 to T12 are not covered by any test yet, except for the fetch engine's part of T10, and neither are the top-level parts of T1 and T6.
 
 .. list-table::
    :header-rows: 1
@@ -255,54 +263,67 @@ Each counterexample gives one scenario. A walker unit test replays the cycle-lev
      - Level
      - Scenario
      - Expected
+     - Test
    * - T1
      - top (F1)
      - Job J reads a page whose K burst has been issued and whose V burst has not (delay R data on port 1 until its reorder buffer is full). The host copies the page, rewrites the entry and invalidates.
      - No V burst of J goes to the old page once the fetch engine has seen the flip. The V burst goes to the new page after a new lookup, and the invalidation completes when the K burst's last beat returns.
+     - ``flip_between_planes`` in ``dv/units/fetch/test_fetch.py``, at the fetch unit with a model walker that moves every page of the job. The V reorder buffer is then full of held bursts issued before the flip, so the fence must drain within eight cycles of the last of those and of the K bursts. Not covered at the top level.
    * - T2
      - walker (F2)
      - Request A for block 0 misses and walks. Request B for block 0 enters L0 in the W1 cycle, so that it misses in L1 in the W2 cycle.
      - B is answered with the entry of the fill, in the W2 cycle or by a replay, and never hangs.
+     - ``t2_miss_in_fill_cycle`` in ``dv/units/walker/test_walker.py``.
    * - T3
      - walker (F3)
      - Block 0 cached as P1 and held by A. Rewrite to P0 and invalidate while B enters L0. B walks. A releases its old translation and enters L0 in the W2 cycle of B's walk.
      - A is handed P0 in the new epoch, never P1.
+     - ``t3_lookup_meets_fill_write`` in ``dv/units/walker/test_walker.py``.
    * - T4
      - walker
      - A hit for block 0 with an invalidation in its L0 cycle, in its L1 cycle and in the cycle after L1.
      - With the invalidation in the L0 cycle the lookup misses and walks. With the invalidation in the L1 cycle or later the hit is counted in the old epoch, and the invalidation completes only after that translation is released.
+     - ``inval_against_hit`` in ``dv/units/walker/test_walker.py``.
    * - T5
      - walker
      - A walk for block 1 with the entry rewritten and an invalidation while the walk is issued, in its W1 cycle, in its W2 cycle and in the cycle after W2.
      - Issued or W1: the walk is issued again and the waiter gets the new page. W2: nothing is installed, the waiter gets the old page counted in the old epoch and the next lookup walks. After W2: the entry is installed and then cleared.
+     - ``inval_against_fill`` in ``dv/units/walker/test_walker.py``.
    * - T6
      - walker and top
      - A walk for block 0 reads the line while block 1 is unallocated. The host then allocates block 1 and a lookup for block 1 merges into that walk.
      - The lookup walks once more and gets the new entry. A lookup for an entry that stays unallocated fails with invalid translation after at most one more walk.
+     - ``t6_walk_across_allocation`` and ``rewalk_on_invalid`` in ``dv/units/walker/test_walker.py``. Not covered at the top level.
    * - T7
      - top
      - An appending job J is dispatched, and its append write is not yet issued because the control read of its new rows is delayed. A copy of its page is queued behind J on the same ring.
      - The copy's first read is issued only after J's write response, and the copy contains the row.
+     - Not covered.
    * - T8
      - top
      - Migration of a tail page by the procedure above, with an appending job queued before the copy.
      - The next job of the sequence reads the new page with every appended row, bit-identical to a run without migration.
+     - Not covered.
    * - T9
      - top
      - A job is aborted with a burst in flight to a page that is being migrated.
      - The invalidation completes only after the burst's last beat, and the old page is not written or read after the completion.
+     - Not covered.
    * - T10
      - top
      - An invalidation while the fetch and append engines hold translations ahead and unused.
      - The invalidation completes without waiting for the jobs, and the jobs look the pages up again and use the new pages.
+     - The fetch engine's part by ``epoch_flip`` in ``dv/units/fetch/test_fetch.py``. Not covered at the top level or for the append engine.
    * - T11
      - top
      - A job is aborted while its lookup waits for a walk.
      - The job completes with status aborted, the walker keeps running and later jobs complete.
+     - Not covered.
    * - T12
      - top
      - A sequence is freed and its ID reused, with the first job of the new use queued on the same ring right behind the invalidation.
      - The job walks the new table and never uses an entry of the old use.
+     - Not covered.
 
 Left out
 --------

@@ -86,5 +86,14 @@ bind sk_kv_fetch sk_kv_fetch_chk u_kv_fetch_chk (
     .side_beat(r_side_valid),
     .side_space({u_copy.buffer_ready, u_control.buffer_ready}),
     .drain_push({g_plane[1].u_rob.out_push, g_plane[0].u_rob.out_push}),
-    .drain_space({g_plane[1].u_rob.out_ready, g_plane[0].u_rob.out_ready})
+    .drain_space({g_plane[1].u_rob.out_ready, g_plane[0].u_rob.out_ready}),
+    .kv_issue(kv_valid & kv_taken),
+    .kv_issue_epoch({u_xlat.entry_epoch[burst_entry[1]], u_xlat.entry_epoch[burst_entry[0]]}),
+    .kv_issue_counted({u_xlat.counted[burst_entry[1]], u_xlat.counted[burst_entry[0]]}),
+    .epoch(xlat.epoch),
+    .release_valid(u_xlat.release_now),
+    .release_busy(u_xlat.release_held ? u_xlat.out_held[u_xlat.release_index] :
+                                        u_xlat.out_now[u_xlat.release_index]),
+    .split(u_xlat.split),
+    .held(u_xlat.held)
 );

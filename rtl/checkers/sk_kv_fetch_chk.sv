@@ -2,6 +2,7 @@
 
 module sk_kv_fetch_chk
   import sk_pkg::*;
+  import sk_kv_fetch_pkg::*;
 #(
     parameter int SIDE_CLIENTS = 5
 ) (
@@ -37,11 +38,22 @@ module sk_kv_fetch_chk
     input logic      [             1:0]               side_beat,
     input logic      [             1:0]               side_space,
     input logic      [             1:0]               drain_push,
-    input logic      [             1:0]               drain_space
+    input logic      [             1:0]               drain_space,
+    input logic      [             1:0]               kv_issue,
+    input logic      [             1:0][ EPOCH_W-1:0] kv_issue_epoch,
+    input logic      [             1:0]               kv_issue_counted,
+    input logic      [     EPOCH_W-1:0]               epoch,
+    input logic                                       release_valid,
+    input logic                                       release_busy,
+    input logic      [TRANSLATIONS-1:0]               split,
+    input logic      [TRANSLATIONS-1:0]               held
 );
 
-  // Stay quiet until the first reset, because a clock rising from X at time 0 is an edge
+  // Stay quiet until the first reset, because a clock rising from X at time 0 is an edge.
+  // The flag starts from its declaration since nothing can clear it before that reset.
+  /* verilator lint_off PROCASSINIT */
   logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,6 +123,14 @@ module sk_kv_fetch_chk
     ))
     else $error("plane beat dropped or changed before it was taken");
 
+    // A burst counts as issued in the cycle the port takes it from the issue engine, because
+    // from then on it is outstanding and the fence waits for it, even if ARREADY holds it past
+    // a flip. The walker's epoch register flips at the end of its invalidation cycle, so a burst
+    // taken in that cycle still carries the old epoch and every later one the new epoch.
+    assert_kv_epoch :
+    assert property (kv_issue[port] |-> kv_issue_epoch[port] == epoch && kv_issue_counted[port])
+    else $error("KV burst issued with an uncounted translation or one of an old epoch");
+
     assert_job_end_alone :
     assert property (beat_valid[port] && beat_job_end[port] |-> !beat_sop[port] && !beat_eop[port])
     else $error("job end beat marked as plane data");
@@ -134,6 +154,15 @@ module sk_kv_fetch_chk
     ))
     else $error("side read request dropped or changed before it was taken");
   end
+
+  // Translations are released only once their bursts have returned
+  assert_release_returned :
+  assert property (release_valid |-> !release_busy)
+  else $error("translation released with bursts in flight");
+
+  assert_split_once :
+  assert property ((split & held) == '0)
+  else $error("slot split again before its old translation was released");
 
   assert_xlat_held :
   assert property (xlat_req_valid && !xlat_req_ready |=> xlat_req_valid)

@@ -47,26 +47,28 @@ module sk_kv_fetch
   logic           [          PORTS-1:0] bus_fail;
   logic           [          CTX_W-1:0] bus_fail_ctx      [          PORTS];
   logic           [          PORTS-1:0] bus_fail_gen;
+  logic           [          PORTS-1:0] format_fail;
+  logic           [          CTX_W-1:0] format_fail_ctx   [          PORTS];
 
   // Translation table
   sk_fetch_slot_t                       slot              [   TRANSLATIONS];
-  sk_xlat_state_e                       state             [   TRANSLATIONS];
   sk_bte_t                              entry             [   TRANSLATIONS];
-  logic           [        EPOCH_W-1:0] entry_epoch       [   TRANSLATIONS];
-  logic           [   TRANSLATIONS-1:0] started           [          PORTS];
+  logic           [   TRANSLATIONS-1:0] usable;
+  logic           [   TRANSLATIONS-1:0] take;
   logic           [   TRANSLATIONS-1:0] alive;
   logic           [ XLAT_POINTER_W-1:0] tail;
-  logic           [          PORTS-1:0] start_valid;
-  logic           [   XLAT_INDEX_W-1:0] start_index       [          PORTS];
+  logic           [          PORTS-1:0] use_valid;
+  logic           [   XLAT_INDEX_W-1:0] use_index         [          PORTS];
   logic           [          PORTS-1:0] finish_valid;
   logic           [   XLAT_INDEX_W-1:0] finish_index      [          PORTS];
-  logic           [   TRANSLATIONS-1:0] outstanding       [          PORTS];
+  logic           [   TRANSLATIONS-1:0] outstanding       [          PORTS] [TAKES];
 
   // Bursts
   logic           [          PORTS-1:0] push_valid;
   logic           [          PORTS-1:0] push_ready;
   sk_rob_item_t                         push_item         [          PORTS];
   logic           [   XLAT_INDEX_W-1:0] burst_entry       [          PORTS];
+  logic           [          PORTS-1:0] burst_take;
   logic           [          PORTS-1:0] region_free;
   logic           [    RegionWidth-1:0] region            [          PORTS];
   logic           [          PORTS-1:0] kv_valid;
@@ -124,6 +126,8 @@ module sk_kv_fetch
       .bus_fail        (bus_fail),
       .bus_fail_ctx    (bus_fail_ctx),
       .bus_fail_gen    (bus_fail_gen),
+      .format_fail     (format_fail),
+      .format_fail_ctx (format_fail_ctx),
       .ev              (ev)
   );
 
@@ -136,16 +140,15 @@ module sk_kv_fetch
       .dead            (dead),
       .job             (job),
       .xlat            (xlat),
-      .start_valid     (start_valid),
-      .start_index     (start_index),
+      .use_valid       (use_valid),
+      .use_index       (use_index),
       .finish_valid    (finish_valid),
       .finish_index    (finish_index),
       .outstanding     (outstanding),
       .slot            (slot),
-      .state           (state),
       .entry           (entry),
-      .entry_epoch     (entry_epoch),
-      .started         (started),
+      .usable          (usable),
+      .take            (take),
       .alive           (alive),
       .tail            (tail),
       .xlat_fail       (xlat_fail),
@@ -158,36 +161,37 @@ module sk_kv_fetch
     sk_kv_fetch_issue #(
         .PLANE(port)
     ) u_issue (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .kv_base      (cfg.kv_base),
-        .frame_shift  (cfg.frame_shift),
-        .present      (present),
-        .order        (order),
-        .gen          (gen),
-        .dead         (dead),
-        .job          (job),
-        .slot         (slot),
-        .state        (state),
-        .entry        (entry),
-        .entry_epoch  (entry_epoch),
-        .started_other(started[1-port]),
-        .alive        (alive),
-        .tail         (tail),
-        .epoch        (xlat.epoch),
-        .start_valid  (start_valid[port]),
-        .start_index  (start_index[port]),
-        .finish_valid (finish_valid[port]),
-        .finish_index (finish_index[port]),
-        .region_free  (region_free[port]),
-        .push_ready   (push_ready[port]),
-        .push_valid   (push_valid[port]),
-        .push_item    (push_item[port]),
-        .burst_entry  (burst_entry[port]),
-        .ar_valid     (kv_valid[port]),
-        .ar_addr      (kv_addr[port]),
-        .ar_len       (kv_len[port]),
-        .ar_taken     (kv_taken[port])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .kv_base        (cfg.kv_base),
+        .frame_shift    (cfg.frame_shift),
+        .present        (present),
+        .order          (order),
+        .gen            (gen),
+        .dead           (dead),
+        .job            (job),
+        .slot           (slot),
+        .entry          (entry),
+        .usable         (usable),
+        .take           (take),
+        .alive          (alive),
+        .tail           (tail),
+        .use_valid      (use_valid[port]),
+        .use_index      (use_index[port]),
+        .finish_valid   (finish_valid[port]),
+        .finish_index   (finish_index[port]),
+        .format_fail    (format_fail[port]),
+        .format_fail_ctx(format_fail_ctx[port]),
+        .region_free    (region_free[port]),
+        .push_ready     (push_ready[port]),
+        .push_valid     (push_valid[port]),
+        .push_item      (push_item[port]),
+        .burst_entry    (burst_entry[port]),
+        .burst_take     (burst_take[port]),
+        .ar_valid       (kv_valid[port]),
+        .ar_addr        (kv_addr[port]),
+        .ar_len         (kv_len[port]),
+        .ar_taken       (kv_taken[port])
     );
 
     sk_kv_fetch_rob #(
@@ -199,6 +203,7 @@ module sk_kv_fetch
         .push_ready  (push_ready[port]),
         .push_item   (push_item[port]),
         .burst_entry (burst_entry[port]),
+        .burst_take  (burst_take[port]),
         .region_free (region_free[port]),
         .region      (region[port]),
         .r_valid     (r_kv_valid[port]),

@@ -11,27 +11,28 @@ module sk_kv_fetch_issue
     input  logic           [        ADDR_W-1:0] kv_base,
     input  logic           [               5:0] frame_shift,
     input  logic           [      CONTEXTS-1:0] present,
-    input  logic           [       ORDER_W-1:0] order        [    CONTEXTS],
+    input  logic           [       ORDER_W-1:0] order          [    CONTEXTS],
     input  logic           [      CONTEXTS-1:0] gen,
     input  logic           [      CONTEXTS-1:0] dead,
-    input  sk_fetch_job_t                       job          [    CONTEXTS],
-    input  sk_fetch_slot_t                      slot         [TRANSLATIONS],
-    input  sk_xlat_state_e                      state        [TRANSLATIONS],
-    input  sk_bte_t                             entry        [TRANSLATIONS],
-    input  logic           [       EPOCH_W-1:0] entry_epoch  [TRANSLATIONS],
-    input  logic           [  TRANSLATIONS-1:0] started_other,
+    input  sk_fetch_job_t                       job            [    CONTEXTS],
+    input  sk_fetch_slot_t                      slot           [TRANSLATIONS],
+    input  sk_bte_t                             entry          [TRANSLATIONS],
+    input  logic           [  TRANSLATIONS-1:0] usable,
+    input  logic           [  TRANSLATIONS-1:0] take,
     input  logic           [  TRANSLATIONS-1:0] alive,
     input  logic           [XLAT_POINTER_W-1:0] tail,
-    input  logic           [       EPOCH_W-1:0] epoch,
-    output logic                                start_valid,
-    output logic           [  XLAT_INDEX_W-1:0] start_index,
+    output logic                                use_valid,
+    output logic           [  XLAT_INDEX_W-1:0] use_index,
     output logic                                finish_valid,
     output logic           [  XLAT_INDEX_W-1:0] finish_index,
+    output logic                                format_fail,
+    output logic           [         CTX_W-1:0] format_fail_ctx,
     input  logic                                region_free,
     input  logic                                push_ready,
     output logic                                push_valid,
     output sk_rob_item_t                        push_item,
     output logic           [  XLAT_INDEX_W-1:0] burst_entry,
+    output logic                                burst_take,
     output logic                                ar_valid,
     output logic           [        ADDR_W-1:0] ar_addr,
     output logic           [               7:0] ar_len,
@@ -59,15 +60,19 @@ module sk_kv_fetch_issue
   logic         [         CTX_W-1:0] found_ctx;
   logic                              available;
   logic                              belongs;
-  logic                              usable;
   logic                              stopped;
+  logic                              current;
+  logic                              matching;
+  logic         [       LINES_W-1:0] entry_lines;
 
   // Plane being issued
   logic         [       BLOCK_W-1:0] plane_block;
   logic                              plane_last;
   logic         [ TOKEN_INDEX_W-1:0] token_lo;
   logic         [ TOKEN_INDEX_W-1:0] token_hi;
-  sk_bte_t                           plane_entry;
+  sk_format_e                        plane_format;
+  logic         [        PAGE_W-1:0] plane_page;
+  logic                              plane_take;
   logic         [       LINES_W-1:0] plane_lines;
   logic         [               3:0] dim_shift;
   logic         [               2:0] beat_shift;
@@ -79,8 +84,8 @@ module sk_kv_fetch_issue
   logic         [        ADDR_W-1:0] frame;
   logic         [        ADDR_W-1:0] address;
   logic         [ PLANE_BEATS_W-1:0] remaining;
-  logic                              issued;
-  logic                              unchanged;
+  logic         [ PLANE_BEATS_W-1:0] done_beats;
+  logic                              opened;
   logic         [       BEATS_W-1:0] boundary;
   logic         [       BEATS_W-1:0] burst_beats;
   logic                              burst_last;
@@ -89,7 +94,6 @@ module sk_kv_fetch_issue
   assign index = pointer[XLAT_INDEX_W-1:0];
   assign available = pointer != tail;
   assign belongs = slot[index].ctx == job_ctx && slot[index].gen == gen[job_ctx];
-  assign usable = state[index] == XLAT_READY && (entry_epoch[index] == epoch || started_other[index]);
   assign stopped = dead[job_ctx] || !alive[index];
 
   // Find the next job in dispatch order
@@ -111,40 +115,44 @@ module sk_kv_fetch_issue
       HD_128:  dim_shift = 4'd7;
       default: dim_shift = 4'd8;
     endcase
-    beat_shift = 3'((plane_entry.format == FMT_FP8) ? dim_shift - 4'd6 : dim_shift - 4'd5);
+    beat_shift = 3'((plane_format == FMT_FP8) ? dim_shift - 4'd6 : dim_shift - 4'd5);
     case (job[job_ctx].page)
       PG_16:   raw_beats = PLANE_BEATS_W'(16) << (dim_shift - 4'd5);
       PG_32:   raw_beats = PLANE_BEATS_W'(32) << (dim_shift - 4'd5);
       default: raw_beats = PLANE_BEATS_W'(64) << (dim_shift - 4'd5);
     endcase
-    plane_lines = (PLANE == 0) ? plane_entry.k_lines : plane_entry.v_lines;
   end
 
-  // A changed translation before the first burst sends the plane back for a new address
-  assign unchanged = state[index] == XLAT_READY && entry[index] == plane_entry &&
-      (entry_epoch[index] == epoch || started_other[index]);
+  // Issue only with the translation the address was built from, and only while its epoch is
+  // current. Any other case sends the plane back for a new translation and a new address.
+  assign current = usable[index] && take[index] == plane_take;
+
+  // The rest of an opened plane can be read only from a page of the same layout
+  assign entry_lines = (PLANE == 0) ? entry[index].k_lines : entry[index].v_lines;
+  assign matching = entry[index].format == plane_format &&
+      (plane_format != FMT_COMP || entry_lines == plane_lines);
 
   // Cut bursts at 64 beats and at 4 KiB boundaries
   assign boundary = BEATS_W'(Lines) - BEATS_W'(address[11:LINE_SHIFT]);
   assign burst_beats = (remaining < PLANE_BEATS_W'(boundary)) ? BEATS_W'(remaining) : boundary;
   assign burst_last = PLANE_BEATS_W'(burst_beats) == remaining;
-  assign ar_valid = phase == ISSUE_BURST && !stopped && (issued || unchanged) && region_free &&
-      push_ready;
+  assign ar_valid = phase == ISSUE_BURST && !stopped && current && region_free && push_ready;
   assign burst_go = ar_valid && ar_taken;
   assign ar_addr = address;
   assign ar_len = 8'(burst_beats - 1'b1);
   assign burst_entry = index;
+  assign burst_take = plane_take;
 
   // Queue bursts and job ends for the drain
   always_comb begin
     push_valid = burst_go || (phase == ISSUE_MARK && push_ready);
     push_item.job_end = phase == ISSUE_MARK;
     push_item.gen = gen[job_ctx];
-    push_item.sop = !issued;
+    push_item.sop = !opened;
     push_item.eop = burst_last;
     push_item.beats = burst_beats;
     push_item.plane.ctx = job_ctx;
-    push_item.plane.format = plane_entry.format;
+    push_item.plane.format = plane_format;
     push_item.plane.block = plane_block;
     push_item.plane.token_lo = token_lo;
     push_item.plane.token_hi = token_hi;
@@ -152,8 +160,11 @@ module sk_kv_fetch_issue
   end
 
   // Report translation use
-  assign start_valid = burst_go && !issued;
-  assign start_index = index;
+  assign use_valid = burst_go;
+  assign use_index = index;
+  assign format_fail_ctx = job_ctx;
+  assign format_fail = phase == ISSUE_CHECK && !dead[job_ctx] && !job[job_ctx].empty && opened &&
+      available && belongs && usable[index] && !matching;
   always_comb begin
     finish_valid = 1'b0;
     case (phase)
@@ -184,7 +195,7 @@ module sk_kv_fetch_issue
         ISSUE_CHECK: begin
           if (dead[job_ctx] || job[job_ctx].empty) begin
             phase <= ISSUE_MARK;
-          end else if (available && belongs && usable) begin
+          end else if (available && belongs && usable[index] && (!opened || matching)) begin
             phase <= ISSUE_SHIFT;
           end
         end
@@ -194,7 +205,7 @@ module sk_kv_fetch_issue
         ISSUE_BURST: begin
           if (stopped) begin
             phase <= ISSUE_MARK;
-          end else if (!issued && !unchanged) begin
+          end else if (!current) begin
             phase <= ISSUE_CHECK;
           end else if (burst_go && burst_last) begin
             phase <= plane_last ? ISSUE_MARK : ISSUE_CHECK;
@@ -217,7 +228,8 @@ module sk_kv_fetch_issue
     end
   end
 
-  // Compute the address in three steps: shift, frame base, plane offset
+  // Compute the address in three steps: shift, frame base, plane offset. An opened plane
+  // keeps its geometry and resumes after its issued beats in the new page.
   always_ff @(posedge clk) begin
     case (phase)
       ISSUE_CHECK: begin
@@ -225,34 +237,43 @@ module sk_kv_fetch_issue
         plane_last  <= slot[index].last;
         token_lo    <= slot[index].token_lo;
         token_hi    <= slot[index].token_hi;
-        plane_entry <= entry[index];
+        plane_page  <= entry[index].page;
+        plane_take  <= take[index];
+        if (!opened) begin
+          plane_format <= entry[index].format;
+          plane_lines  <= entry_lines;
+        end
       end
       ISSUE_SHIFT: begin
-        shifted_page <= ADDR_W'(plane_entry.page) << frame_shift;
+        shifted_page <= ADDR_W'(plane_page) << frame_shift;
         plane_offset <= (PLANE == 0) ? '0 : ADDR_W'(1) << (frame_shift - 1'b1);
-        // Read a compressed plane for at least one line and at most the raw plane size, so a
-        // bad length reaches the decoder without a read beyond the plane
-        if (plane_entry.format == FMT_COMP) begin
-          first_beat <= '0;
-          plane_beats <= (plane_lines == '0) ? PLANE_BEATS_W'(1) :
-              (plane_lines > LINES_W'(raw_beats)) ? raw_beats : PLANE_BEATS_W'(plane_lines);
-        end else begin
-          first_beat  <= PLANE_BEATS_W'(token_lo) << beat_shift;
-          plane_beats <= PLANE_BEATS_W'(token_hi - token_lo) << beat_shift;
+        if (!opened) begin
+          done_beats <= '0;
+          // Read a compressed plane for at least one line and at most the raw plane size, so a
+          // bad length reaches the decoder without a read beyond the plane
+          if (plane_format == FMT_COMP) begin
+            first_beat <= '0;
+            plane_beats <= (plane_lines == '0) ? PLANE_BEATS_W'(1) :
+                (plane_lines > LINES_W'(raw_beats)) ? raw_beats : PLANE_BEATS_W'(plane_lines);
+          end else begin
+            first_beat  <= PLANE_BEATS_W'(token_lo) << beat_shift;
+            plane_beats <= PLANE_BEATS_W'(token_hi - token_lo) << beat_shift;
+          end
         end
       end
       ISSUE_BASE: begin
         frame <= kv_base + shifted_page;
-        plane_offset <= plane_offset + (ADDR_W'(first_beat) << LINE_SHIFT);
+        plane_offset <= plane_offset + (ADDR_W'(first_beat + done_beats) << LINE_SHIFT);
       end
       ISSUE_ADDRESS: begin
         address   <= frame + plane_offset;
-        remaining <= plane_beats;
+        remaining <= plane_beats - done_beats;
       end
       ISSUE_BURST: begin
         if (burst_go) begin
-          address   <= address + (ADDR_W'(burst_beats) << LINE_SHIFT);
-          remaining <= remaining - PLANE_BEATS_W'(burst_beats);
+          address    <= address + (ADDR_W'(burst_beats) << LINE_SHIFT);
+          remaining  <= remaining - PLANE_BEATS_W'(burst_beats);
+          done_beats <= done_beats + PLANE_BEATS_W'(burst_beats);
         end
       end
       default: begin
@@ -260,13 +281,14 @@ module sk_kv_fetch_issue
     endcase
   end
 
+  // Mark a plane opened from its first burst until its last one
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issued <= 1'b0;
-    end else if (phase == ISSUE_ADDRESS) begin
-      issued <= 1'b0;
+      opened <= 1'b0;
+    end else if (phase == ISSUE_SEEK) begin
+      opened <= 1'b0;
     end else if (burst_go) begin
-      issued <= 1'b1;
+      opened <= !burst_last;
     end
   end
 

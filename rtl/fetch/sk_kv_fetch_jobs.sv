@@ -18,6 +18,8 @@ module sk_kv_fetch_jobs
     input  logic              [   PORTS-1:0] bus_fail,
     input  logic              [   CTX_W-1:0] bus_fail_ctx    [   PORTS],
     input  logic              [   PORTS-1:0] bus_fail_gen,
+    input  logic              [   PORTS-1:0] format_fail,
+    input  logic              [   CTX_W-1:0] format_fail_ctx [   PORTS],
            sk_event_if.source                ev
 );
 
@@ -122,6 +124,10 @@ module sk_kv_fetch_jobs
         if (bus_fail[port] && bus_fail_ctx[port] == CTX_W'(index) && bus_fail_gen[port] == gen[index]) begin
           fail_now = 1'b1;
           fail_status = ST_BUS;
+        end
+        if (format_fail[port] && format_fail_ctx[port] == CTX_W'(index)) begin
+          fail_now = 1'b1;
+          fail_status = ST_FORMAT;
         end
       end
       if (xlat_fail && xlat_fail_ctx == CTX_W'(index)) begin

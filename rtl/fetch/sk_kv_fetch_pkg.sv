@@ -8,6 +8,10 @@ package sk_kv_fetch_pkg;
   localparam int XLAT_INDEX_W = 4;
   localparam int XLAT_POINTER_W = XLAT_INDEX_W + 1;
 
+  // A slot counts at most two translations, the current one and an old one whose bursts are
+  // still returning. The walker flips again only after every old one is released.
+  localparam int TAKES = 2;
+
   // Job order tags, enough for two contexts without aliasing
   localparam int ORDER_W = 2;
 

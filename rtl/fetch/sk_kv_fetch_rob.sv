@@ -13,6 +13,7 @@ module sk_kv_fetch_rob
     output logic                            push_ready,
     input  sk_rob_item_t                    push_item,
     input  logic         [XLAT_INDEX_W-1:0] burst_entry,
+    input  logic                            burst_take,
     output logic                            region_free,
     output logic         [ RegionWidth-1:0] region,
     input  logic                            r_valid,
@@ -21,7 +22,7 @@ module sk_kv_fetch_rob
     input  logic                            r_error,
     input  logic         [    CONTEXTS-1:0] gen,
     input  logic         [    CONTEXTS-1:0] dead,
-    output logic         [TRANSLATIONS-1:0] outstanding,
+    output logic         [TRANSLATIONS-1:0] outstanding [TAKES],
     output logic                            bus_fail,
     output logic         [       CTX_W-1:0] bus_fail_ctx,
     output logic                            bus_fail_gen,
@@ -54,6 +55,7 @@ module sk_kv_fetch_rob
   logic         [            BEATS_W-1:0] region_beats  [MAX_BURSTS];
   logic         [            BEATS_W-1:0] region_arrived[MAX_BURSTS];
   logic         [       XLAT_INDEX_W-1:0] region_entry  [MAX_BURSTS];
+  logic         [         MAX_BURSTS-1:0] region_take;
   logic         [         MAX_BURSTS-1:0] region_flight;
   logic         [              CTX_W-1:0] region_ctx    [MAX_BURSTS];
   logic         [         MAX_BURSTS-1:0] region_gen;
@@ -154,18 +156,19 @@ module sk_kv_fetch_rob
       if (allocating) begin
         region_beats[index] <= push_item.beats;
         region_entry[index] <= burst_entry;
+        region_take[index]  <= burst_take;
         region_ctx[index]   <= push_item.plane.ctx;
         region_gen[index]   <= push_item.gen;
       end
     end
   end
 
-  // Flag translations still reading through this port
+  // Flag translations still reading through this port, by slot and take
   always_comb begin
-    outstanding = '0;
+    outstanding = '{default: '0};
     for (int index = 0; index < MAX_BURSTS; index++) begin
       if (region_flight[index]) begin
-        outstanding[region_entry[index]] = 1'b1;
+        outstanding[region_take[index]][region_entry[index]] = 1'b1;
       end
     end
   end

@@ -12,16 +12,15 @@ module sk_kv_fetch_xlat
     input  logic             [      CONTEXTS-1:0] dead,
     input  sk_fetch_job_t                         job             [    CONTEXTS],
            sk_xlat_if.client                      xlat,
-    input  logic             [         PORTS-1:0] start_valid,
-    input  logic             [  XLAT_INDEX_W-1:0] start_index     [       PORTS],
+    input  logic             [         PORTS-1:0] use_valid,
+    input  logic             [  XLAT_INDEX_W-1:0] use_index       [       PORTS],
     input  logic             [         PORTS-1:0] finish_valid,
     input  logic             [  XLAT_INDEX_W-1:0] finish_index    [       PORTS],
-    input  logic             [  TRANSLATIONS-1:0] outstanding     [       PORTS],
+    input  logic             [  TRANSLATIONS-1:0] outstanding     [       PORTS][TAKES],
     output sk_fetch_slot_t                        slot            [TRANSLATIONS],
-    output sk_xlat_state_e                        state           [TRANSLATIONS],
     output sk_bte_t                               entry           [TRANSLATIONS],
-    output logic             [       EPOCH_W-1:0] entry_epoch     [TRANSLATIONS],
-    output logic             [  TRANSLATIONS-1:0] started         [       PORTS],
+    output logic             [  TRANSLATIONS-1:0] usable,
+    output logic             [  TRANSLATIONS-1:0] take,
     output logic             [  TRANSLATIONS-1:0] alive,
     output logic             [XLAT_POINTER_W-1:0] tail,
     output logic                                  xlat_fail,
@@ -32,10 +31,20 @@ module sk_kv_fetch_xlat
   logic           [XLAT_POINTER_W-1:0] head;
   logic           [  XLAT_INDEX_W-1:0] head_index;
   logic           [  XLAT_INDEX_W-1:0] tail_index;
+  sk_xlat_state_e                      state             [TRANSLATIONS];
+  logic           [       EPOCH_W-1:0] entry_epoch       [TRANSLATIONS];
   logic           [  TRANSLATIONS-1:0] used;
   logic           [  TRANSLATIONS-1:0] counted;
-  logic           [  TRANSLATIONS-1:0] finished          [PORTS];
+  logic           [  TRANSLATIONS-1:0] spent;
+  logic           [  TRANSLATIONS-1:0] finished          [       PORTS];
   logic                                full;
+
+  // Old part of a split slot, counted until its bursts return
+  logic           [  TRANSLATIONS-1:0] held;
+  logic           [       EPOCH_W-1:0] held_epoch        [TRANSLATIONS];
+  logic           [  TRANSLATIONS-1:0] out_now;
+  logic           [  TRANSLATIONS-1:0] out_held;
+  logic           [  TRANSLATIONS-1:0] split;
 
   // Requester position
   logic                                walking;
@@ -59,8 +68,12 @@ module sk_kv_fetch_xlat
   logic           [  TRANSLATIONS-1:0] done;
   logic           [  TRANSLATIONS-1:0] stale;
   logic           [  TRANSLATIONS-1:0] due;
+  logic           [  TRANSLATIONS-1:0] held_due;
   logic                                release_now;
+  logic                                release_held;
   logic           [  XLAT_INDEX_W-1:0] release_index;
+  logic           [  XLAT_INDEX_W-1:0] due_index;
+  logic           [  XLAT_INDEX_W-1:0] held_index;
   logic                                retire;
 
   assign head_index = head[XLAT_INDEX_W-1:0];
@@ -72,11 +85,19 @@ module sk_kv_fetch_xlat
     for (int index = 0; index < TRANSLATIONS; index++) begin
       alive[index] = !dead[slot[index].ctx] && slot[index].gen == gen[slot[index].ctx];
       need[index] = used[index] && state[index] == XLAT_NEED && alive[index];
-      done[index] = used[index] && counted[index] && !outstanding[0][index] &&
-          !outstanding[1][index] && ((finished[0][index] && finished[1][index]) || !alive[index]);
+      usable[index] = used[index] && counted[index] && state[index] == XLAT_READY &&
+          entry_epoch[index] == xlat.epoch;
+      out_now[index] = outstanding[0][take[index]][index] || outstanding[1][take[index]][index];
+      out_held[index] = outstanding[0][!take[index]][index] || outstanding[1][!take[index]][index];
+      done[index] = used[index] && counted[index] && !out_now[index] &&
+          ((finished[0][index] && finished[1][index]) || !alive[index]);
       stale[index] = used[index] && counted[index] && alive[index] && state[index] == XLAT_READY &&
-          !started[0][index] && !started[1][index] && entry_epoch[index] != xlat.epoch;
+          !spent[index] && entry_epoch[index] != xlat.epoch;
+      split[index] = used[index] && counted[index] && alive[index] && state[index] == XLAT_READY &&
+          spent[index] && entry_epoch[index] != xlat.epoch &&
+          !(finished[0][index] && finished[1][index]) && !held[index];
       due[index] = done[index] || stale[index];
+      held_due[index] = held[index] && !out_held[index];
     end
   end
 
@@ -192,15 +213,21 @@ module sk_kv_fetch_xlat
   assign xlat_fail_ctx = slot[answer_index].ctx;
   assign xlat_fail_status = xlat.rsp_invalid ? ST_INVALID_XLAT : ST_BUS;
 
-  // Release one translation per cycle, lowest slot first
+  // Release one translation per cycle, old parts first, lowest slot first
   always_comb begin
-    release_now   = |due;
-    release_index = '0;
+    due_index  = '0;
+    held_index = '0;
     for (int index = TRANSLATIONS - 1; index >= 0; index--) begin
       if (due[index]) begin
-        release_index = XLAT_INDEX_W'(index);
+        due_index = XLAT_INDEX_W'(index);
+      end
+      if (held_due[index]) begin
+        held_index = XLAT_INDEX_W'(index);
       end
     end
+    release_held  = |held_due;
+    release_now   = |held_due || |due;
+    release_index = release_held ? held_index : due_index;
   end
 
   always_ff @(posedge clk) begin
@@ -213,14 +240,14 @@ module sk_kv_fetch_xlat
 
   always_ff @(posedge clk) begin
     if (release_now) begin
-      xlat.release_epoch <= entry_epoch[release_index];
+      xlat.release_epoch <= release_held ? held_epoch[release_index] : entry_epoch[release_index];
     end
   end
 
-  // Retire the oldest slot once both ports are past it
+  // Retire the oldest slot once both ports are past it and nothing of it is counted
   assign retire = used[head_index] && state[head_index] != XLAT_ASKED && !counted[head_index] &&
-      finished[0][head_index] && finished[1][head_index] && !outstanding[0][head_index] &&
-      !outstanding[1][head_index];
+      !held[head_index] && finished[0][head_index] && finished[1][head_index] &&
+      !out_now[head_index] && !out_held[head_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -242,11 +269,13 @@ module sk_kv_fetch_xlat
     logic asking;
     logic answering;
     logic releasing;
+    logic dropping;
 
     assign allocating = allocate && tail_index == XLAT_INDEX_W'(index);
     assign asking = ask && ask_index == XLAT_INDEX_W'(index);
     assign answering = answer && answer_index == XLAT_INDEX_W'(index);
-    assign releasing = release_now && release_index == XLAT_INDEX_W'(index);
+    assign releasing = release_now && !release_held && release_index == XLAT_INDEX_W'(index);
+    assign dropping = release_now && release_held && release_index == XLAT_INDEX_W'(index);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -261,7 +290,7 @@ module sk_kv_fetch_xlat
         end
         if (answering) begin
           counted[index] <= !(xlat.rsp_invalid || xlat.rsp_bus_error);
-        end else if (releasing) begin
+        end else if (releasing || split[index]) begin
           counted[index] <= 1'b0;
         end
         if (allocating) begin
@@ -270,9 +299,42 @@ module sk_kv_fetch_xlat
           state[index] <= XLAT_ASKED;
         end else if (answering) begin
           state[index] <= (xlat.rsp_invalid || xlat.rsp_bus_error) ? XLAT_FAILED : XLAT_READY;
-        end else if (releasing && stale[index]) begin
+        end else if ((releasing && stale[index]) || split[index]) begin
           state[index] <= XLAT_NEED;
         end
+      end
+    end
+
+    // Move a used old-epoch translation aside when work is left for a new one. Its bursts
+    // keep the old take, so their return releases only the old part.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held[index]  <= 1'b0;
+        take[index]  <= 1'b0;
+        spent[index] <= 1'b0;
+      end else if (allocating) begin
+        held[index]  <= 1'b0;
+        take[index]  <= 1'b0;
+        spent[index] <= 1'b0;
+      end else begin
+        if (split[index]) begin
+          held[index] <= 1'b1;
+        end else if (dropping) begin
+          held[index] <= 1'b0;
+        end
+        if (split[index] || (releasing && stale[index])) begin
+          take[index]  <= !take[index];
+          spent[index] <= 1'b0;
+        end else if ((use_valid[0] && use_index[0] == XLAT_INDEX_W'(index)) ||
+                     (use_valid[1] && use_index[1] == XLAT_INDEX_W'(index))) begin
+          spent[index] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (split[index]) begin
+        held_epoch[index] <= entry_epoch[index];
       end
     end
 
@@ -292,18 +354,11 @@ module sk_kv_fetch_xlat
     for (genvar port = 0; port < PORTS; port++) begin : g_port
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          started[port][index]  <= 1'b0;
           finished[port][index] <= 1'b0;
         end else if (allocating) begin
-          started[port][index]  <= 1'b0;
           finished[port][index] <= 1'b0;
-        end else begin
-          if (start_valid[port] && start_index[port] == XLAT_INDEX_W'(index)) begin
-            started[port][index] <= 1'b1;
-          end
-          if (finish_valid[port] && finish_index[port] == XLAT_INDEX_W'(index)) begin
-            finished[port][index] <= 1'b1;
-          end
+        end else if (finish_valid[port] && finish_index[port] == XLAT_INDEX_W'(index)) begin
+          finished[port][index] <= 1'b1;
         end
       end
     end

@@ -74,6 +74,21 @@ def encode_entry(page, fmt, k_lines=0, v_lines=0):
     return 1 | (fmt << 1) | (page << 8) | (k_lines << 40) | (v_lines << 52)
 
 
+def plane_base(page, plane):
+    return KV_BASE + (page << FRAME_SHIFT) + (plane << (FRAME_SHIFT - 1))
+
+
+def page_at(address):
+    return (address - KV_BASE) >> FRAME_SHIFT
+
+
+def burst_covering(log, address):
+    for burst in log:
+        if burst["addr"] <= address < burst["addr"] + 64 * burst["beats"]:
+            return burst
+    return None
+
+
 @dataclass
 class Job:
     ctx: int
@@ -90,12 +105,14 @@ class Job:
             return []
         return list(range(self.start // self.page_tokens, (self.end - 1) // self.page_tokens + 1))
 
-    def expected(self, plane):
-        """Beats of one port for this job: data, sop, eop, plane fields, then the job end."""
+    def expected(self, plane, page_for=None):
+        """Beats of one port for this job: data, sop, eop, plane fields, then the job end.
+
+        page_for(block, plane, offset) names the page a beat is read from when a block moves.
+        """
         beats = []
         for block in self.blocks():
             page, fmt, k_lines, v_lines = self.pages[block]
-            base = KV_BASE + (page << FRAME_SHIFT) + (plane << (FRAME_SHIFT - 1))
             low = max(self.start, block * self.page_tokens) - block * self.page_tokens
             high = min(self.end, (block + 1) * self.page_tokens) - block * self.page_tokens
             lines = k_lines if plane == 0 else v_lines
@@ -108,7 +125,9 @@ class Job:
             for index in range(count):
                 fields = {"lines": lines, "token_hi": high, "token_lo": low, "block": block,
                           "format": fmt, "ctx": self.ctx}
-                beats.append(("beat", beat_pattern(base + 64 * (first + index)), index == 0,
+                offset = 64 * (first + index)
+                source = page if page_for is None else page_for(block, plane, offset)
+                beats.append(("beat", beat_pattern(plane_base(source, plane) + offset), index == 0,
                               index == count - 1, fields))
         beats.append(("end", self.ctx))
         return beats
@@ -130,6 +149,8 @@ class AxiReadSlave:
         self.rng = rng
         self.latency = (20, 60)
         self.gap = 0.1
+        self.ready_rate = 0.8
+        self.hold = False
         self.interleave = True
         self.in_order = False
         self.current = None
@@ -153,7 +174,7 @@ class AxiReadSlave:
         for burst in self.bursts:
             oldest.setdefault(burst["id"], burst)
         eligible = {key: burst for key, burst in oldest.items() if burst["due"] <= cycle}
-        if eligible and self.rng.random() >= self.gap:
+        if eligible and not self.hold and self.rng.random() >= self.gap:
             if self.in_order:
                 self.current = min(eligible.values(), key=lambda candidate: candidate["issued"])
             elif self.interleave or self.current not in self.bursts:
@@ -173,7 +194,7 @@ class AxiReadSlave:
                 self.bursts.remove(burst)
 
         # Accept an address
-        ready = self.rng.random() < 0.8
+        ready = self.rng.random() < self.ready_rate
         self.signal("arready").value = int(ready)
         if ready and int(self.signal("arvalid").value):
             burst = {
@@ -205,6 +226,7 @@ class FakeWalker:
         self.tables = {}
         self.pending = []
         self.requests = []
+        self.timeline = []
         self.handed = 0
         self.released = 0
         self.handed_by_epoch = [0, 0]
@@ -244,6 +266,7 @@ class FakeWalker:
         if ready and int(dut.xlat_req_valid.value):
             key = (int(dut.xlat_req_seq.value), int(dut.xlat_req_block.value))
             self.requests.append(key)
+            self.timeline.append((cycle, key))
             delay = max([cycle + self.rng.randint(2, 12)] + [due for due, _ in self.pending])
             self.pending.append((delay, key))
 
@@ -286,6 +309,7 @@ class Bench:
         self.sink_k = BeatSink(self, "beat_k", self.rng)
         self.sink_v = BeatSink(self, "beat_v", self.rng)
         self.events = []
+        self.hooks = []
 
     async def start(self):
         dut = self.dut
@@ -317,6 +341,8 @@ class Bench:
             self.events.append((int(self.dut.ev_job.value), int(self.dut.ev_status.value)))
         for agent in [self.port0, self.port1, self.walker, self.sink_k, self.sink_v]:
             agent.tick(self.cycle)
+        for hook in self.hooks:
+            hook(self.cycle)
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -568,6 +594,212 @@ async def epoch_flip(dut):
             assert used == {new_page} or (used == {old_page} and old_page in started), (
                 f"{name} block {block} read the old page after the flip")
     assert bench.walker.held(0) == 0 and bench.walker.held(1) == 0
+
+
+async def hold_v_until_k_ahead(bench, job):
+    """Fill the V reorder buffer with held data until a K burst is in flight for a block whose
+    V plane has not started, so that the flip falls between the two planes of that block."""
+    bursts = int(os.environ.get("SK_MAX_BURSTS", "8"))
+    block_of = {entry[0]: block for block, entry in job.pages.items()}
+
+    def k_ahead():
+        v_blocks = {block_of[page_at(burst["addr"])] for burst in bench.port1.log}
+        return [burst for burst in bench.port0.bursts if block_of[page_at(burst["addr"])] not in v_blocks]
+
+    for port in [bench.port0, bench.port1]:
+        port.ready_rate = 1.0
+    bench.port0.latency = (150, 200)
+    bench.port1.latency = (20, 40)
+    bench.port1.hold = True
+    bench.dispatch(job)
+    await bench.run_until(lambda: len(bench.port1.log) >= bursts and k_ahead())
+    await bench.run(20)
+    bench.dut._log.info("V reorder buffer full with %d bursts, K bursts in flight for blocks %s", len(bench.port1.log),
+                        sorted({block_of[page_at(burst["addr"])] for burst in k_ahead()}))
+
+
+def flip_and_watch(bench, job, moved):
+    """Move the pages, flip the epoch and record the cycle the old epoch count drains."""
+    bench.walker.tables[job.seq].update(moved)
+    bench.walker.flip()
+    fence = {"flip": bench.cycle}
+
+    def watch(cycle):
+        if "done" not in fence and bench.walker.held(1 - bench.walker.epoch) == 0:
+            fence["done"] = cycle
+
+    bench.hooks.append(watch)
+    bench.port1.hold = False
+    return fence
+
+
+@cocotb.test()
+async def flip_between_planes(dut):
+    """T1: bursts after the flip use new translations only, and the fence waits for older bursts alone."""
+    bench = Bench(dut, seed=81)
+    await bench.start()
+    job = Job(ctx=0, job=5, start=24, end=64 * 5, head_dim=256, page_tokens=64, pages={}, seq=14)
+    job.pages = random_pages(bench.rng, job.blocks())
+    await hold_v_until_k_ahead(bench, job)
+
+    # The host copies every page, rewrites the entries and invalidates
+    moved = {block: (page + 5000, fmt, k, v) for block, (page, fmt, k, v) in job.pages.items()}
+    fence = flip_and_watch(bench, job, moved)
+    flip = fence["flip"]
+    await bench.run_until(lambda: bench.ends(bench.sink_k) == 1 and bench.ends(bench.sink_v) == 1)
+    await bench.run_until(lambda: bench.walker.released == bench.walker.handed, 300)
+
+    # A burst taken at the AXI port up to the flip cycle left the engine before it saw the flip
+    old_pages = {entry[0] for entry in job.pages.values()}
+    bursts = bench.port0.log + bench.port1.log
+    before = [burst for burst in bursts if burst["issued"] <= flip]
+    late_old = [burst for burst in bursts if burst["issued"] > flip and page_at(burst["addr"]) in old_pages]
+    assert not late_old, f"{len(late_old)} bursts went to an old page after the flip, first at {late_old[0]['issued']}"
+
+    # Every beat comes from the old page only if its burst left before the flip
+    def page_for(block, plane, offset):
+        log = bench.port0.log if plane == 0 else bench.port1.log
+        burst = burst_covering(log, plane_base(job.pages[block][0], plane) + offset)
+        return job.pages[block][0] if burst is not None else moved[block][0]
+
+    compare(bench.sink_k.beats, job.expected(0, page_for), "K")
+    compare(bench.sink_v.beats, job.expected(1, page_for), "V")
+
+    # The scenario must contain a V plane cut by the flip and a V plane started after K
+    def pages_by_block(sink):
+        pages = {}
+        for beat in sink.beats:
+            if beat[0] == "beat":
+                pages.setdefault(beat[4]["block"], set()).add(page_of(beat[1]))
+        return pages
+
+    v_pages = pages_by_block(bench.sink_v)
+    k_pages = pages_by_block(bench.sink_k)
+    cut = [block for block, used in v_pages.items() if len(used) == 2]
+    behind = [block for block in v_pages if v_pages[block] == {moved[block][0]} and job.pages[block][0] in k_pages[block]]
+    assert cut, "no V plane was cut by the flip"
+    assert behind, "no block had its K plane issued before the flip and its V plane after it"
+    for block in cut + behind:
+        assert any(cycle > flip and key == (job.seq, block) for cycle, key in bench.walker.timeline), (
+            f"block {block} was not looked up again after the flip")
+
+    # The fence completes a few cycles after the last beat of the last burst issued before the flip
+    last_return = max(burst["done"] for burst in before)
+    dut._log.info("flip at %d: %d bursts before, %d after, V planes cut %s, V behind K %s, last old beat at %d, "
+                  "fence drained at %d", flip, len(before), len(bursts) - len(before), cut, behind, last_return,
+                  fence.get("done", -1))
+    assert last_return < fence["done"] <= last_return + 8, "fence did not drain right after the old bursts"
+    assert bench.walker.held(0) == 0 and bench.walker.held(1) == 0, "translations left counted"
+    assert not bench.events, f"unexpected events {bench.events}"
+
+
+@cocotb.test()
+async def flip_changes_format(dut):
+    """A plane cut by the flip whose page turns compressed fails the job with a format error."""
+    bench = Bench(dut, seed=83)
+    await bench.start()
+    job = Job(ctx=1, job=6, start=24, end=64 * 5, head_dim=256, page_tokens=64, pages={}, seq=15)
+    job.pages = random_pages(bench.rng, job.blocks())
+    await hold_v_until_k_ahead(bench, job)
+    moved = {block: (page + 5000, FORMAT_COMPRESSED, 40, 40) for block, (page, _, _, _) in job.pages.items()}
+    fence = flip_and_watch(bench, job, moved)
+    await bench.run_until(lambda: bench.ends(bench.sink_k) == 1 and bench.ends(bench.sink_v) == 1)
+    await bench.run_until(lambda: bench.walker.released == bench.walker.handed, 300)
+    old_pages = {entry[0] for entry in job.pages.values()}
+    late_old = [burst for burst in bench.port0.log + bench.port1.log
+                if burst["issued"] > fence["flip"] and page_at(burst["addr"]) in old_pages]
+    dut._log.info("format change at %d: events %s, fence drained at %d", fence["flip"], bench.events,
+                  fence.get("done", -1))
+    assert not late_old, "a burst went to an old page after the flip"
+    assert bench.events == [(6, 5)], "expected one format error for job 6"
+    assert bench.walker.held(0) == 0 and bench.walker.held(1) == 0, "translations left counted"
+
+
+@cocotb.test()
+async def random_flips(dut):
+    """Repeated flips while two jobs stream, and a kill during a fence, never send a burst to a
+    retired page, never stall and leave nothing counted."""
+    bench = Bench(dut, seed=91)
+    await bench.start()
+    rng = bench.rng
+    for port in [bench.port0, bench.port1]:
+        port.latency = (30, 160)
+        port.ready_rate = 1.0
+    jobs = [
+        Job(ctx=0, job=1, start=5, end=64 * 6 - 3, head_dim=256, page_tokens=64, pages={}, seq=30),
+        Job(ctx=1, job=2, start=0, end=16 * 20, head_dim=128, page_tokens=16, pages={}, seq=31),
+        Job(ctx=0, job=3, start=0, end=64 * 8, head_dim=256, page_tokens=64, pages={}, seq=32),
+    ]
+    for number, job in enumerate(jobs):
+        job.pages = {block: (100 * (number + 1) + block, FORMAT_BF16, 0, 0) for block in job.blocks()}
+    retired = []
+
+    async def move_and_flip(moving):
+        """Move three blocks of every job still running and flip the epoch."""
+        for job in moving:
+            for block in rng.sample(job.blocks(), 3):
+                page, fmt, k_lines, v_lines = bench.walker.tables[job.seq][block]
+                bench.walker.tables[job.seq][block] = (page + 1000, fmt, k_lines, v_lines)
+                retired.append((bench.cycle, page))
+        bench.walker.flip()
+
+    async def drained():
+        old = 1 - bench.walker.epoch
+        await bench.run_until(lambda: bench.walker.held(old) == 0, 5000)
+
+    # Six fences while two jobs stream
+    bench.dispatch(jobs[0])
+    bench.dispatch(jobs[1])
+    for _ in range(6):
+        await bench.run(rng.randint(10, 150))
+        await move_and_flip(jobs[:2])
+        await drained()
+    await bench.run_until(lambda: bench.ends(bench.sink_k) == 2 and bench.ends(bench.sink_v) == 2)
+
+    # A third job is killed a few cycles after a flip, before the fence has drained
+    dut.ctx0_valid.value = 0
+    await bench.run(2)
+    bench.dispatch(jobs[2])
+    await bench.run(rng.randint(150, 300))
+    await move_and_flip(jobs[2:])
+    await bench.run(rng.randint(1, 8))
+    assert bench.walker.held(1 - bench.walker.epoch) > 0, "fence drained before the kill"
+    dut.ctx0_kill.value = 1
+    killed = bench.cycle
+    await drained()
+    await bench.run_until(lambda: bench.ends(bench.sink_k) == 3 and bench.ends(bench.sink_v) == 3)
+    await bench.run_until(lambda: bench.walker.released == bench.walker.handed, 300)
+
+    # No burst leaves for a page after the flip that retired it, nor for the killed job
+    bursts = bench.port0.log + bench.port1.log
+    late = [burst for burst in bursts
+            if any(cycle < burst["issued"] and page == page_at(burst["addr"]) for cycle, page in retired)]
+    assert not late, f"{len(late)} bursts went to a retired page, first at cycle {late[0]['issued']}"
+    third_pages = {300 + block + 1000 * moves for block in jobs[2].blocks() for moves in range(8)}
+    after_kill = [burst for burst in bursts if burst["issued"] > killed + 3 and page_at(burst["addr"]) in third_pages]
+    assert not after_kill, "bursts issued for the killed job"
+
+    # Each beat of the first two jobs comes from one of its block's pages, in plane order
+    def page_for(job):
+        def lookup(block, plane, offset):
+            log = bench.port0.log if plane == 0 else bench.port1.log
+            page = job.pages[block][0]
+            while page < 10000:
+                if burst_covering(log, plane_base(page, plane) + offset) is not None:
+                    return page
+                page += 1000
+            return 0
+        return lookup
+
+    k_expected = jobs[0].expected(0, page_for(jobs[0])) + jobs[1].expected(0, page_for(jobs[1]))
+    v_expected = jobs[0].expected(1, page_for(jobs[0])) + jobs[1].expected(1, page_for(jobs[1]))
+    compare(bench.sink_k.beats[:len(k_expected)], k_expected, "K")
+    compare(bench.sink_v.beats[:len(v_expected)], v_expected, "V")
+    assert bench.sink_k.beats[-1] == ("end", 0) and bench.sink_v.beats[-1] == ("end", 0)
+    moved = sum(1 for beat in bench.sink_k.beats + bench.sink_v.beats if beat[0] == "beat" and page_of(beat[1]) >= 1000)
+    dut._log.info("random flips: 7 fences, %d bursts, %d beats from moved pages, kill at %d", len(bursts), moved, killed)
+    assert bench.walker.held(0) == 0 and bench.walker.held(1) == 0, "translations left counted"
+    assert not bench.events, f"unexpected events {bench.events}"
 
 
 @cocotb.test()

@@ -419,6 +419,8 @@ class Bench:
         self.misses = 0
         self.accepted = {}
         self.fence_cycles = []
+        self.miss_cycles = []
+        self.hooks = []
 
     async def start(self):
         dut = self.dut
@@ -454,6 +456,11 @@ class Bench:
         assert self.cycle < CYCLE_LIMIT, "cycle watchdog expired"
         self.hits += int(self.dut.stat_btc_hit.value)
         self.misses += int(self.dut.stat_btc_miss.value)
+        # The counter pulses are registered, so they tell the L1 decision of the cycle before
+        if int(self.dut.stat_btc_miss.value):
+            self.miss_cycles.append(self.cycle - 1)
+        for hook in self.hooks:
+            hook(self.cycle)
         self.memory.tick(self.cycle)
         self.fence.tick(self.cycle)
         self.fetch.tick(self.cycle)
@@ -744,6 +751,184 @@ async def inval_against_fill(dut):
         await bench.settle()
     dut._log.info("fill offsets: %s", outcomes)
     assert "old" in outcomes.values() and "new" in outcomes.values(), "sweep did not straddle the fill"
+
+
+# Counterexample scenarios of the fence models
+
+
+def probe_pipeline(bench):
+    """Record the L0 cycle of every lookup and the cycle and page of every RAM install."""
+    walker = bench.dut.u_walker
+    bench.l0_lookups = []
+    bench.installs = []
+
+    # L1 and the install bypass are registered from L0 and from the install, one cycle later
+    def probe(cycle):
+        if int(walker.l1_valid.value) and int(walker.l1_kind.value) == 0:
+            lookup = int(walker.l1_lookup.value)
+            bench.l0_lookups.append((cycle - 1, (lookup >> 108) & 0xFFFF, (lookup >> 64) & ((1 << 28) - 1)))
+        if int(walker.bypass_valid.value):
+            bench.installs.append((cycle - 1, (int(walker.bypass_word.value) >> 2) & 0xFFFFFFFF))
+
+    bench.hooks.append(probe)
+
+
+def l0_cycle(bench, key, after):
+    cycles = [cycle for cycle, seq, block in bench.l0_lookups if seq == key.seq and block == key.block and cycle > after]
+    assert cycles, f"no L0 cycle seen for {key}"
+    return cycles[0]
+
+
+async def answer_on(bench, client, key, limit=2000):
+    """Offer a lookup on one client and return its answer, not that of another client."""
+    before = len([a for a in bench.answers_for(key) if a.client == client.prefix])
+    client.lookup(key, bench.cycle)
+    for _ in range(limit):
+        await bench.step()
+        answers = [a for a in bench.answers_for(key) if a.client == client.prefix]
+        if len(answers) > before:
+            return answers[-1]
+    raise AssertionError(f"no answer for {key} on {client.prefix}")
+
+
+async def walk_started(bench, client, key):
+    """Offer a lookup that misses and return the line read of its walk."""
+    reads = len(bench.model.reads)
+    client.lookup(key, bench.cycle + 1)
+    while len(bench.model.reads) == reads:
+        await bench.step()
+    return bench.model.reads[-1]
+
+
+@cocotb.test()
+async def t2_miss_in_fill_cycle(dut):
+    """T2: a lookup that misses in L1 in the cycle its line is committed is answered, never lost."""
+    bench = Bench(dut)
+    await bench.start()
+    probe_pipeline(bench)
+    bench.memory.latency = lambda: 12
+    outcomes = {}
+    for number, offset in enumerate(range(-5, 4)):
+        line = number
+        bench.write_line(0x40000, line, line_words(line))
+        first = table_key(8 * line)
+        second = table_key(8 * line + 1)
+        walk = await walk_started(bench, bench.fetch, first)
+
+        # The second lookup enters L0 at offset cycles from the cycle before the commit
+        bench.append.lookup(second, walk.due + offset - 2)
+        await bench.settle()
+        answer = bench.answers_for(second)[0]
+        l1 = l0_cycle(bench, second, walk.accepted) + 1
+        line_reads = [read for read in bench.model.reads if read.addr == first.line_addr]
+
+        # Expected from the rules: merge before the commit, replay in the commit cycle, hit after it
+        assert answer.valid and entry_page(answer.entry) == 1000 * line + 1, f"offset {offset}: wrong answer"
+        if l1 < walk.returned:
+            outcome = "merged"
+            assert l1 in bench.miss_cycles and len(line_reads) == 1, f"offset {offset}: lookup did not merge"
+        elif l1 == walk.returned:
+            outcome = "missed in the fill cycle"
+            assert l1 in bench.miss_cycles, f"offset {offset}: no miss in the fill cycle"
+            replays = [read for read in line_reads if read.accepted > l1]
+            assert len(replays) == 1 and answer.answered > replays[0].returned, (
+                f"offset {offset}: a miss in the fill cycle was not answered by one more walk")
+        else:
+            outcome = "hit"
+            assert l1 not in bench.miss_cycles and len(line_reads) == 1, f"offset {offset}: lookup missed after the fill"
+        assert answer.answered - answer.accepted <= 40, f"offset {offset}: answer took {answer.answered - answer.accepted} cycles"
+        outcomes[offset] = outcome
+    dut._log.info("T2 outcomes by offset: %s", outcomes)
+    assert "missed in the fill cycle" in outcomes.values(), "no lookup missed in the fill cycle"
+
+
+@cocotb.test()
+async def t3_lookup_meets_fill_write(dut):
+    """T3: a translation held over an invalidation is asked again while the new line fills, and gets the new page."""
+    bench = Bench(dut)
+    await bench.start()
+    probe_pipeline(bench)
+    bench.memory.latency = lambda: 10
+    bench.fetch.hold = None
+    covered = set()
+    for number, offset in enumerate(range(-3, 12)):
+        key = table_key(0, seq=40 + number, bt_addr=0x80000 + 0x1000 * number)
+        old_page, new_page = 60000 + number, 70000 + number
+
+        # Requester A holds block 0 at the old page
+        bench.model.write(bench.cycle, key.bt_addr, 0, encode_entry(1, old_page))
+        held = await answer_on(bench, bench.fetch, key)
+        assert entry_page(held.entry) == old_page
+
+        # The host rewrites the entry and invalidates, then B walks
+        bench.model.write(bench.cycle, key.bt_addr, 0, encode_entry(1, new_page))
+        invalidation = bench.fence.invalidate(seq=key.seq, job=number % 8, at=bench.cycle)
+        while invalidation.taken < 0:
+            await bench.step()
+        await bench.run(3)
+        walk = await walk_started(bench, bench.append, key)
+
+        # A releases its old translation and enters L0 at offset cycles from the commit
+        while bench.cycle < walk.due + offset - 2:
+            await bench.step()
+        bench.fetch.release_now(held, bench.cycle)
+        again = await answer_on(bench, bench.fetch, key)
+        bench.fetch.release_now(again, bench.cycle)
+        await bench.settle()
+        l0 = l0_cycle(bench, key, walk.accepted + 1)
+        installed = [cycle for cycle, page in bench.installs if page == new_page]
+        if l0 == walk.returned:
+            covered.add("commit")
+        if l0 in installed:
+            covered.add("install")
+
+        # Expected from the rules: only the new page in the new epoch, and the fence waits for A
+        assert entry_page(again.entry) == new_page, f"offset {offset}: A was handed page {entry_page(again.entry)}"
+        assert again.epoch == bench.fence.epoch, f"offset {offset}: A counted in the old epoch"
+        assert invalidation.done > held.released, f"offset {offset}: fence completed while A held the old page"
+    dut._log.info("T3: A entered L0 in the commit cycle and in an install cycle: %s", sorted(covered))
+    assert covered == {"commit", "install"}, f"sweep missed the fill cycles, covered only {sorted(covered)}"
+
+
+@cocotb.test()
+async def t6_walk_across_allocation(dut):
+    """T6: a lookup merged into a walk that read the line before the host allocated its block walks once more."""
+    bench = Bench(dut)
+    await bench.start()
+    probe_pipeline(bench)
+    bench.memory.latency = lambda: 20
+    merged = 0
+    reads_by_offset = {}
+    for number, offset in enumerate(range(2, 26, 3)):
+        line = 10 + number
+        bench.write_line(0x40000, line, line_words(line, valid_mask=0b00000001))
+        start_key, grown_key, missing_key = (table_key(8 * line + index) for index in range(3))
+        walk = await walk_started(bench, bench.fetch, start_key)
+
+        # The host allocates block 1 after the walk sampled the line, then both lookups come
+        await bench.step()
+        bench.model.write(bench.cycle, 0x40000, grown_key.block, encode_entry(1, 5000 + number))
+        bench.append.lookup(grown_key, walk.accepted + offset)
+        bench.append.lookup(missing_key, walk.accepted + offset)
+        await bench.settle()
+        line_reads = [read for read in bench.model.reads if read.addr == start_key.line_addr]
+        grown = bench.answers_for(grown_key)[0]
+        missing = bench.answers_for(missing_key)[0]
+
+        # Expected from the rules: each answer waits for at most one walk issued after its lookup
+        assert grown.valid and entry_page(grown.entry) == 5000 + number, f"offset {offset}: grown block not seen"
+        assert missing.invalid, f"offset {offset}: unallocated block not answered invalid"
+        for lookup in [grown, missing]:
+            later = [read for read in line_reads if lookup.accepted < read.accepted and read.returned <= lookup.answered]
+            assert later, f"offset {offset}: {lookup.key} answered without a walk after its lookup"
+            chained = [(a, b) for a in later for b in later if a.returned < b.accepted]
+            assert not chained, f"offset {offset}: {lookup.key} waited for two walks one after the other"
+        if l0_cycle(bench, grown_key, walk.accepted) + 1 < walk.returned:
+            merged += 1
+        reads_by_offset[offset] = len(line_reads)
+    dut._log.info("T6: %d of %d lookups merged into the earlier walk, line reads by offset %s", merged,
+                  len(range(2, 26, 3)), reads_by_offset)
+    assert 0 < merged < len(range(2, 26, 3)), "sweep did not cover both a merged and a separate walk"
 
 
 # Random traffic
