@@ -1,4 +1,4 @@
-// Page copy
+// Page copy and compress
 
 module sk_append_copy_copy
   import sk_pkg::*;
@@ -17,16 +17,14 @@ module sk_append_copy_copy
     input  logic                        ev_taken
 );
 
-  localparam int PageBeats = 4096 / BEAT_BYTES;
-  localparam int BufferDepth = 2 * MAX_BURST_BEATS;
-  localparam int BufferCountWidth = $clog2(BufferDepth + 1);
-  localparam int BurstDepth = 4;
-  localparam int BurstCountWidth = $clog2(BurstDepth + 1);
+  localparam int Planes = 2;
+  localparam int PassIndexWidth = 2;
+  localparam int RawShiftBase = 5;
+  localparam int StepsWidth = 10;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     COPY_IDLE,
     COPY_BASE,
-    COPY_SEGMENT,
     COPY_RUN,
     COPY_REPORT
   } copy_state_e;
@@ -34,15 +32,18 @@ module sk_append_copy_copy
   copy_state_e               state;
   logic                      accept;
   logic        [  JOB_W-1:0] job;
+  logic                      compress;
   logic        [ PAGE_W-1:0] src_page;
   logic        [ PAGE_W-1:0] dst_page;
-  logic        [LINES_W-1:0] k_lines;
-  logic        [LINES_W-1:0] v_lines;
+  logic        [LINES_W-1:0] copy_lines [Planes];
+  logic        [LINES_W-1:0] raw_lines;
   logic        [ ADDR_W-1:0] src_base;
   logic        [ ADDR_W-1:0] dst_base;
   logic        [ ADDR_W-1:0] half_frame;
+  logic                      fallback;
+  logic                      encode;
+  logic                      phase_done;
   sk_status_e                status;
-  logic                      finished;
 
   assign accept = cmd.valid && cmd.ready;
   assign half_frame = ADDR_W'(1) << (frame_shift - 6'd1);
@@ -56,13 +57,16 @@ module sk_append_copy_copy
     end
   end
 
+  // A raw plane is 2PD bytes, so 2^(5 + page code + head dimension code) lines.
   always_ff @(posedge clk) begin
     if (accept) begin
       job <= cmd.job;
+      compress <= cmd.compress;
       src_page <= cmd.src_page;
       dst_page <= cmd.dst_page;
-      k_lines <= cmd.k_lines;
-      v_lines <= cmd.v_lines;
+      copy_lines[0] <= cmd.k_lines;
+      copy_lines[1] <= cmd.v_lines;
+      raw_lines <= LINES_W'(1) << (RawShiftBase + 32'(cmd.page) + 32'(cmd.head_dim));
     end
     if (state == COPY_BASE) begin
       src_base <= kv_base + (ADDR_W'(src_page) << frame_shift);
@@ -70,266 +74,209 @@ module sk_append_copy_copy
     end
   end
 
-  // Read K lines, then V lines
-  // Each burst stays within 4 KiB at the source and at the destination.
-  logic                        segment;
-  logic [          ADDR_W-1:0] src_addr;
-  logic [          ADDR_W-1:0] dst_addr;
-  logic [         LINES_W-1:0] left;
-  logic [         BEATS_W-1:0] beats;
-  logic [         BEATS_W-1:0] src_room;
-  logic [         BEATS_W-1:0] dst_room;
-  logic [         BEATS_W-1:0] room;
-  logic                        read_take;
-  logic                        read_offer;
-  logic                        reads_done;
-  logic [BufferCountWidth-1:0] reserved;
-  logic [ BurstCountWidth-1:0] bursts_open;
-  logic [BufferCountWidth-1:0] read_out;
+  assign encode = compress && !fallback;
 
-  assign read_take = copy_rd.req_valid && copy_rd.req_ready;
-  assign src_room = BEATS_W'(PageBeats) - BEATS_W'(src_addr[11:LINE_SHIFT]);
-  assign dst_room = BEATS_W'(PageBeats) - BEATS_W'(dst_addr[11:LINE_SHIFT]);
-  assign room = (src_room < dst_room) ? src_room : dst_room;
-  assign beats = (LINES_W'(room) < left) ? room : BEATS_W'(left);
-  assign reads_done = state == COPY_RUN && left == '0 && segment;
-  assign read_offer = state == COPY_RUN && left != '0 && (!copy_rd.req_valid || read_take) &&
-      32'(reserved) + 32'(beats) <= BufferDepth && bursts_open < BurstCountWidth'(BurstDepth);
+  // Pass geometry, K plane first
+  function automatic logic [LINES_W-1:0] plane_lines(logic plane);
+    return compress ? raw_lines : copy_lines[plane];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] plane_offset(logic plane);
+    return plane ? half_frame : '0;
+  endfunction
+
+  // Issue the reads of each plane
+  logic [PassIndexWidth-1:0] read_index;
+  logic                      read_start;
+  logic                      read_issuing;
+  logic                      read_valid;
+  logic [        DATA_W-1:0] read_data;
+  logic                      read_pop;
+  logic                      read_error;
+  logic                      read_idle;
+
+  assign read_start = state == COPY_RUN && read_index < PassIndexWidth'(Planes) && !read_issuing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == COPY_BASE || (state == COPY_RUN && phase_done)) begin
+      read_index <= '0;
+    end else if (read_start) begin
+      read_index <= read_index + 1'b1;
+    end
+  end
+
+  sk_append_copy_read u_read (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pass_start(read_start),
+      .pass_addr (src_base + plane_offset(read_index[0])),
+      .pass_lines(plane_lines(read_index[0])),
+      .issuing   (read_issuing),
+      .copy_rd   (copy_rd),
+      .out_valid (read_valid),
+      .out_ready (read_pop),
+      .out_data  (read_data),
+      .error     (read_error),
+      .idle      (read_idle)
+  );
+
+  // Move each plane to the writer, through the encoder when compressing
+  logic [PassIndexWidth-1:0] move_index;
+  logic                      move_active;
+  logic                      move_start;
+  logic                      move_skip;
+  logic                      move_end;
+  logic [       LINES_W-1:0] move_left;
+  logic                      move_take;
+  logic                      write_busy;
+  logic [       LINES_W-1:0] write_lines;
+  logic                      write_overflow;
+  logic                      write_valid;
+  logic                      write_ready;
+  logic [        DATA_W-1:0] write_data;
+  logic                      write_last;
+  logic                      write_error;
+  logic                      write_idle;
+  logic                      encoder_in_ready;
+  logic                      encoder_out_valid;
+  logic [        DATA_W-1:0] encoder_out_data;
+  logic                      encoder_out_last;
+  // The writer counts the stream lines itself, and the checker compares the two counts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [       LINES_W-1:0] encoder_out_lines;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign move_skip = plane_lines(move_index[0]) == '0;
+  assign move_start = state == COPY_RUN && move_index < PassIndexWidth'(Planes) && !move_active &&
+      !move_skip;
+  assign move_end = move_active && !write_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      copy_rd.req_valid <= 1'b0;
-      copy_rd.rsp_ready <= 1'b0;
+      move_active <= 1'b0;
+    end else if (move_start) begin
+      move_active <= 1'b1;
+    end else if (move_end) begin
+      move_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == COPY_BASE || (state == COPY_RUN && phase_done)) begin
+      move_index <= '0;
+    end else if (move_end || (state == COPY_RUN && move_index < PassIndexWidth'(Planes) &&
+                              !move_active && move_skip)) begin
+      move_index <= move_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move_start) begin
+      move_left <= plane_lines(move_index[0]);
+    end else if (move_take) begin
+      move_left <= move_left - 1'b1;
+    end
+  end
+
+  assign read_pop  = move_left != '0 && move_active && (encode ? encoder_in_ready : write_ready);
+  assign move_take = read_valid && read_pop;
+
+  sk_compress_encoder u_encoder (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (move_start && encode),
+      .start_steps(StepsWidth'(plane_lines(move_index[0]))),
+      .in_valid   (read_valid && move_left != '0 && move_active && encode),
+      .in_ready   (encoder_in_ready),
+      .in_data    (read_data),
+      .out_valid  (encoder_out_valid),
+      .out_ready  (write_ready && encode),
+      .out_data   (encoder_out_data),
+      .out_last   (encoder_out_last),
+      .out_lines  (encoder_out_lines)
+  );
+
+  always_comb begin
+    if (encode) begin
+      write_valid = encoder_out_valid;
+      write_data  = encoder_out_data;
+      write_last  = encoder_out_last;
     end else begin
-      copy_rd.rsp_ready <= 1'b1;
-      if (read_offer) begin
-        copy_rd.req_valid <= 1'b1;
-      end else if (read_take) begin
-        copy_rd.req_valid <= 1'b0;
+      write_valid = read_valid && move_left != '0 && move_active;
+      write_data  = read_data;
+      write_last  = move_left == LINES_W'(1);
+    end
+  end
+
+  sk_append_copy_write u_write (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pass_start   (move_start),
+      .pass_addr    (dst_base + plane_offset(move_index[0])),
+      .pass_limit   (plane_lines(move_index[0])),
+      .pass_busy    (write_busy),
+      .pass_lines   (write_lines),
+      .pass_overflow(write_overflow),
+      .in_valid     (write_valid),
+      .in_ready     (write_ready),
+      .in_data      (write_data),
+      .in_last      (write_last),
+      .wr_copy      (wr_copy),
+      .error        (write_error),
+      .idle         (write_idle)
+  );
+
+  // Keep the stream length of each plane
+  logic [LINES_W-1:0] stream_lines[Planes];
+  logic               overflow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == COPY_BASE) begin
+      overflow <= 1'b0;
+    end else if (move_end && encode) begin
+      stream_lines[move_index[0]] <= write_lines;
+      if (write_overflow) begin
+        overflow <= 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (state == COPY_SEGMENT) begin
-      src_addr <= segment ? src_base + half_frame : src_base;
-      dst_addr <= segment ? dst_base + half_frame : dst_base;
-      left <= segment ? v_lines : k_lines;
-    end else if (read_offer) begin
-      copy_rd.req_addr <= src_addr;
-      copy_rd.req_beats <= beats;
-      src_addr <= src_addr + ADDR_W'({beats, LINE_SHIFT'(0)});
-      dst_addr <= dst_addr + ADDR_W'({beats, LINE_SHIFT'(0)});
-      left <= left - LINES_W'(beats);
-    end
-  end
-
-  // Queue write bursts in issue order
-  typedef struct packed {
-    logic [ADDR_W-1:0]  addr;
-    logic [BEATS_W-1:0] beats;
-  } burst_t;
-
-  burst_t burst_in;
-  burst_t burst_head;
-  logic burst_valid;
-  logic burst_pop;
-  // The open-burst count keeps both burst FIFOs from overflowing.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic burst_in_ready;
-  logic [BurstCountWidth-1:0] burst_count;
-  logic length_in_ready;
-  logic [BurstCountWidth-1:0] length_count;
-  logic data_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk) begin
-    if (read_offer) begin
-      burst_in <= '{addr: dst_addr, beats: beats};
-    end
-  end
-
-  sk_fifo #(
-      .WIDTH($bits(burst_t)),
-      .DEPTH(BurstDepth)
-  ) u_bursts (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_take),
-      .in_ready (burst_in_ready),
-      .in_data  (burst_in),
-      .out_valid(burst_valid),
-      .out_ready(burst_pop),
-      .out_data (burst_head),
-      .count    (burst_count)
-  );
-
-  // Buffer read data
-  logic                        rsp_take;
-  logic                        data_valid;
-  logic                        data_pop;
-  logic [          DATA_W-1:0] data_head;
-  logic [BufferCountWidth-1:0] data_count;
-  logic [BufferCountWidth-1:0] unclaimed;
-
-  assign rsp_take = copy_rd.rsp_valid && copy_rd.rsp_ready;
-
-  sk_fifo_ram #(
-      .WIDTH(DATA_W),
-      .DEPTH(BufferDepth)
-  ) u_data (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rsp_take),
-      .in_ready (data_in_ready),
-      .in_data  (copy_rd.rsp_data),
-      .out_valid(data_valid),
-      .out_ready(data_pop),
-      .out_data (data_head),
-      .count    (data_count)
-  );
-
-  // Offer a write burst once its data is buffered
-  logic aw_take;
-  logic aw_offer;
-
-  assign aw_take = wr_copy.aw_valid && wr_copy.aw_ready;
-  assign aw_offer = burst_valid && (!wr_copy.aw_valid || aw_take) &&
-      unclaimed >= BufferCountWidth'(burst_head.beats);
-  assign burst_pop = aw_offer;
+  // Fall back to raw planes once everything of the compressed pass has landed
+  // Waiting for every write response keeps the raw writes behind the stream writes they replace.
+  assign phase_done = read_index == PassIndexWidth'(Planes) &&
+      move_index == PassIndexWidth'(Planes) && read_idle && write_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_copy.aw_valid <= 1'b0;
-    end else if (aw_offer) begin
-      wr_copy.aw_valid <= 1'b1;
-    end else if (aw_take) begin
-      wr_copy.aw_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aw_offer) begin
-      wr_copy.aw_addr  <= burst_head.addr;
-      wr_copy.aw_beats <= burst_head.beats;
-    end
-  end
-
-  // Send write data after the accepted address
-  logic               length_valid;
-  logic [BEATS_W-1:0] length_head;
-  logic               length_pop;
-  logic [BEATS_W-1:0] w_beat;
-  logic               w_push;
-  logic               w_slice_ready;
-
-  sk_fifo #(
-      .WIDTH(BEATS_W),
-      .DEPTH(BurstDepth)
-  ) u_lengths (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (aw_take),
-      .in_ready (length_in_ready),
-      .in_data  (wr_copy.aw_beats),
-      .out_valid(length_valid),
-      .out_ready(length_pop),
-      .out_data (length_head),
-      .count    (length_count)
-  );
-
-  assign w_push = data_valid && length_valid && w_slice_ready;
-  assign data_pop = w_push;
-  assign length_pop = w_push && w_beat == length_head - 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_beat <= '0;
-    end else if (length_pop) begin
-      w_beat <= '0;
-    end else if (w_push) begin
-      w_beat <= w_beat + 1'b1;
-    end
-  end
-
-  sk_reg_slice #(
-      .WIDTH(DATA_W + 1)
-  ) u_w_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (data_valid && length_valid),
-      .in_ready (w_slice_ready),
-      .in_data  ({data_head, length_pop}),
-      .out_valid(wr_copy.w_valid),
-      .out_ready(wr_copy.w_ready),
-      .out_data ({wr_copy.w_data, wr_copy.w_last})
-  );
-
-  assign wr_copy.w_strb = '1;
-
-  // Account for buffer space
-  // Space is reserved from the read offer to the write beat and claimed at the write offer.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reserved <= '0;
-      unclaimed <= '0;
-      bursts_open <= '0;
-      read_out <= '0;
+      state <= COPY_IDLE;
     end else begin
-      reserved <= reserved + (read_offer ? BufferCountWidth'(beats) : '0) -
-          BufferCountWidth'(w_push);
-      unclaimed <= unclaimed + BufferCountWidth'(rsp_take) -
-          (aw_offer ? BufferCountWidth'(burst_head.beats) : '0);
-      bursts_open <= bursts_open + BurstCountWidth'(read_offer) - BurstCountWidth'(wr_copy.b_valid);
-      read_out <= read_out + (read_take ? BufferCountWidth'(copy_rd.req_beats) : '0) -
-          BufferCountWidth'(rsp_take);
+      case (state)
+        COPY_IDLE: if (accept) state <= COPY_BASE;
+        COPY_BASE: state <= COPY_RUN;
+        COPY_RUN: begin
+          if (phase_done && !(encode && overflow)) begin
+            state <= COPY_REPORT;
+          end
+        end
+        default:   if (!ev_valid || ev_taken) state <= COPY_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == COPY_BASE) begin
+      fallback <= 1'b0;
+    end else if (state == COPY_RUN && phase_done && encode && overflow) begin
+      fallback <= 1'b1;
     end
   end
 
   // Keep the first error
   always_ff @(posedge clk) begin
     if (accept) begin
-      status <= cmd.compress ? ST_FORMAT : ST_SUCCESS;
-    end else if (status == ST_SUCCESS && ((rsp_take && copy_rd.rsp_error) ||
-                                          (wr_copy.b_valid && wr_copy.b_error))) begin
+      status <= ST_SUCCESS;
+    end else if (status == ST_SUCCESS && (read_error || write_error)) begin
       status <= ST_BUS;
-    end
-  end
-
-  // Sequence the command
-  assign finished = reads_done && !copy_rd.req_valid && read_out == '0 && bursts_open == '0 &&
-      !wr_copy.aw_valid && data_count == '0 && !wr_copy.w_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state   <= COPY_IDLE;
-      segment <= 1'b0;
-    end else begin
-      case (state)
-        COPY_IDLE: begin
-          if (accept) begin
-            state <= cmd.compress ? COPY_REPORT : COPY_BASE;
-          end
-        end
-        COPY_BASE: begin
-          segment <= 1'b0;
-          state   <= COPY_SEGMENT;
-        end
-        COPY_SEGMENT: state <= COPY_RUN;
-        COPY_RUN: begin
-          if (left == '0 && !segment && !read_offer) begin
-            segment <= 1'b1;
-            state   <= COPY_SEGMENT;
-          end else if (finished) begin
-            state <= COPY_REPORT;
-          end
-        end
-        default: begin
-          if (!ev_valid || ev_taken) begin
-            state <= COPY_IDLE;
-          end
-        end
-      endcase
     end
   end
 
@@ -347,9 +294,13 @@ module sk_append_copy_copy
       ev_job <= job;
       ev_status <= status;
       ev_data <= '0;
-      if (status != ST_FORMAT) begin
-        ev_data[27:16] <= v_lines;
-        ev_data[15:4]  <= k_lines;
+      if (encode) begin
+        ev_data[27:16] <= stream_lines[1];
+        ev_data[15:4]  <= stream_lines[0];
+        ev_data[1:0]   <= FMT_COMP;
+      end else begin
+        ev_data[27:16] <= plane_lines(1'b1);
+        ev_data[15:4]  <= plane_lines(1'b0);
         ev_data[1:0]   <= FMT_BF16;
       end
     end

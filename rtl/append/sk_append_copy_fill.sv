@@ -12,6 +12,9 @@ module sk_append_copy_fill
     input  logic           [             4:0] rows_total,
     input  logic           [     SLICE_W-1:0] slice_last,
     input  logic                              stop,
+    input  logic                              fp8,
+    input  logic           [      FP32_W-1:0] k_inv_scale,
+    input  logic           [      FP32_W-1:0] v_inv_scale,
            sk_rd_if.client                    new_rd,
     output logic                              fill_enable   [2],
     output logic           [TILE_TOKEN_W-1:0] fill_row,
@@ -90,37 +93,99 @@ module sk_append_copy_fill
     end
   end
 
-  assign reads_idle = !new_rd.req_valid && read_out == '0;
   assign read_error = rsp_take && new_rd.rsp_error;
 
   // Step through K rows, then V rows
-  logic fill_plane;
+  logic                    fill_plane;
+  logic [TILE_TOKEN_W-1:0] read_row;
+  logic [     SLICE_W-1:0] read_slice;
 
   always_ff @(posedge clk) begin
-    if (setup) begin
+    if (!rst_n || setup) begin
       fill_plane <= 1'b0;
-      fill_row   <= '0;
-      fill_slice <= '0;
-      fill_count <= '0;
+      read_row   <= '0;
+      read_slice <= '0;
     end else if (rsp_take) begin
-      fill_count <= fill_count + 1'b1;
-      if (fill_slice == slice_last) begin
-        fill_slice <= '0;
-        if (5'(fill_row) == rows_total - 1'b1) begin
-          fill_row   <= '0;
+      if (read_slice == slice_last) begin
+        read_slice <= '0;
+        if (5'(read_row) == rows_total - 1'b1) begin
+          read_row   <= '0;
           fill_plane <= 1'b1;
         end else begin
-          fill_row <= fill_row + 1'b1;
+          read_row <= read_row + 1'b1;
         end
       end else begin
-        fill_slice <= fill_slice + 1'b1;
+        read_slice <= read_slice + 1'b1;
       end
     end
   end
 
-  assign fill_enable[0] = rsp_take && !fill_plane;
-  assign fill_enable[1] = rsp_take && fill_plane;
-  assign fill_data = new_rd.rsp_data;
+  // Quantize rows of FP8 slots
+  // The buffer then holds the BF16 value of each stored code, which is what a later job reads.
+  localparam int TagWidth = 1 + TILE_TOKEN_W + SLICE_W;
+
+  logic                    quant_valid;
+  logic [      DATA_W-1:0] quant_data;
+  logic [    TagWidth-1:0] quant_tag;
+  logic                    quant_plane;
+  logic [TILE_TOKEN_W-1:0] quant_row;
+  logic [     SLICE_W-1:0] quant_slice;
+  logic                    quant_busy;
+  logic                    quant_pending;
+
+  sk_append_copy_quant #(
+      .TAG_WIDTH(TagWidth)
+  ) u_quant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp_take && fp8),
+      .in_data  (new_rd.rsp_data),
+      .in_scale (fill_plane ? v_inv_scale : k_inv_scale),
+      .in_tag   ({fill_plane, read_row, read_slice}),
+      .out_valid(quant_valid),
+      .out_data (quant_data),
+      .out_tag  (quant_tag)
+  );
+
+  assign {quant_plane, quant_row, quant_slice} = quant_tag;
+
+  // Track beats inside the quantizer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quant_pending <= 1'b0;
+    end else begin
+      quant_pending <= rsp_take && fp8;
+    end
+  end
+
+  assign quant_busy = quant_pending || quant_valid;
+  assign reads_idle = !new_rd.req_valid && read_out == '0 && !quant_busy;
+
+  // Write the buffer, directly for BF16 slots
+  always_comb begin
+    if (fp8) begin
+      fill_enable[0] = quant_valid && !quant_plane;
+      fill_enable[1] = quant_valid && quant_plane;
+      fill_row = quant_row;
+      fill_slice = quant_slice;
+      fill_data = quant_data;
+    end else begin
+      fill_enable[0] = rsp_take && !fill_plane;
+      fill_enable[1] = rsp_take && fill_plane;
+      fill_row = read_row;
+      fill_slice = read_slice;
+      fill_data = new_rd.rsp_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || setup) begin
+      fill_count <= '0;
+    end else if (fill_enable[0] || fill_enable[1]) begin
+      fill_count <= fill_count + 1'b1;
+    end
+  end
+
   assign fill_done = fill_count == read_total;
 
 endmodule

@@ -110,6 +110,7 @@ module sk_append_copy_rows
   sk_job_t                job;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [      1:0] row_shift;
+  logic       [      1:0] beat_shift;
   logic       [      2:0] page_shift;
   logic       [      5:0] page_row;
   logic       [      4:0] rows_total;
@@ -174,6 +175,7 @@ module sk_append_copy_rows
     end
     if (job_state == JOB_SETUP) begin
       row_shift  <= row_shift_next;
+      beat_shift <= row_shift_next - 2'(job.fp8);
       page_shift <= page_shift_next;
       page_row   <= setup_page_row;
       rows_total <= job.new_rows;
@@ -185,12 +187,14 @@ module sk_append_copy_rows
 
   // Read K rows, then V rows, into the forward buffer
   logic [SLICE_W-1:0] slice_last;
+  logic [SLICE_W-1:0] beat_mask;
   logic               fill_done;
   logic               read_error;
   logic               reads_idle;
   logic               read_failed;
 
   assign slice_last = SLICE_W'((1 << row_shift) - 1);
+  assign beat_mask  = SLICE_W'((1 << beat_shift) - 1);
 
   sk_append_copy_fill u_fill (
       .clk           (clk),
@@ -202,6 +206,9 @@ module sk_append_copy_rows
       .rows_total    (rows_total),
       .slice_last    (slice_last),
       .stop          (stop),
+      .fp8           (job.fp8),
+      .k_inv_scale   (job.k_inv_scale),
+      .v_inv_scale   (job.v_inv_scale),
       .new_rd        (new_rd),
       .fill_enable   (fill_enable),
       .fill_row      (fill_row),
@@ -307,9 +314,8 @@ module sk_append_copy_rows
   assign xlat.req_kv_head = job.kv_head;
   assign xlat.req_bt_addr = job.bt_addr;
 
-  // Check the entry format
-  // FP8 slots are refused because this build does not quantize appended rows.
-  assign format_ok = !job.fp8 && xlat.rsp_entry.format == FMT_BF16;
+  // Check the entry format against the slot
+  assign format_ok = xlat.rsp_entry.format == (job.fp8 ? FMT_FP8 : FMT_BF16);
   assign entry_usable = !xlat.rsp_invalid && !xlat.rsp_bus_error;
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
@@ -429,7 +435,7 @@ module sk_append_copy_rows
   assign segment_rows = segment_slot ? rows_total - rows_first : rows_first;
   assign segment_row = segment_slot ? TILE_TOKEN_W'(rows_first) : '0;
   assign segment_offset = (segment_plane ? ADDR_W'(1) << (frame_shift - 6'd1) : '0) |
-      ((segment_slot ? '0 : ADDR_W'(page_row)) << (4'(row_shift) + 4'd6));
+      ((segment_slot ? '0 : ADDR_W'(page_row)) << (4'(beat_shift) + 4'd6));
 
   assign aw_take = wr_append.aw_valid && wr_append.aw_ready;
   assign aw_free = !wr_append.aw_valid || aw_take;
@@ -485,7 +491,7 @@ module sk_append_copy_rows
       segment <= '0;
     end else if (segment_start) begin
       segment_addr <= frame_base[segment_slot] + segment_offset;
-      segment_left <= SegmentBeatsWidth'(segment_rows) << row_shift;
+      segment_left <= SegmentBeatsWidth'(segment_rows) << beat_shift;
       segment_beat <= '0;
     end else if (aw_offer) begin
       segment_addr <= segment_addr + ADDR_W'({burst_beats, LINE_SHIFT'(0)});
@@ -527,8 +533,8 @@ module sk_append_copy_rows
       aw_slot <= segment_slot;
       aw_last_of_slot <= aw_ends_slot;
       aw_burst.plane <= segment_plane;
-      aw_burst.row <= segment_row + TILE_TOKEN_W'(segment_beat >> row_shift);
-      aw_burst.slice <= SLICE_W'(segment_beat) & slice_last;
+      aw_burst.row <= segment_row + TILE_TOKEN_W'(segment_beat >> beat_shift);
+      aw_burst.slice <= (SLICE_W'(segment_beat) & beat_mask) << job.fp8;
       aw_burst.beats <= burst_beats;
     end
   end
@@ -600,6 +606,7 @@ module sk_append_copy_rows
       .burst_slice (aw_burst.slice),
       .burst_beats (aw_burst.beats),
       .slice_last  (slice_last),
+      .fp8         (job.fp8),
       .copy_request(copy_request),
       .copy_row    (copy_row),
       .copy_slice  (copy_slice),

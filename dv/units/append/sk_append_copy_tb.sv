@@ -17,6 +17,8 @@ module sk_append_copy_tb
     input  logic [      CONTEXTS*2-1:0] ctx_head_dim,
     input  logic [      CONTEXTS*2-1:0] ctx_page,
     input  logic [        CONTEXTS-1:0] ctx_fp8,
+    input  logic [ CONTEXTS*FP32_W-1:0] ctx_k_inv_scale,
+    input  logic [ CONTEXTS*FP32_W-1:0] ctx_v_inv_scale,
     input  logic [ CONTEXTS*ADDR_W-1:0] ctx_new_addr,
     input  logic [  CONTEXTS*SEQ_W-1:0] ctx_seq,
     output logic [        CONTEXTS-1:0] append_busy,
@@ -28,6 +30,8 @@ module sk_append_copy_tb
     input  logic [          PAGE_W-1:0] cmd_dst_page,
     input  logic [         LINES_W-1:0] cmd_k_lines,
     input  logic [         LINES_W-1:0] cmd_v_lines,
+    input  logic [                 1:0] cmd_head_dim,
+    input  logic [                 1:0] cmd_page,
     output logic                        new_req_valid,
     input  logic                        new_req_ready,
     output logic [          ADDR_W-1:0] new_req_addr,
@@ -66,6 +70,7 @@ module sk_append_copy_tb
     output logic                        wa_w_valid,
     input  logic                        wa_w_ready,
     output logic [          DATA_W-1:0] wa_w_data,
+    output logic [          STRB_W-1:0] wa_w_strb,
     output logic                        wa_w_last,
     input  logic                        wa_b_valid,
     input  logic                        wa_b_error,
@@ -76,6 +81,7 @@ module sk_append_copy_tb
     output logic                        wc_w_valid,
     input  logic                        wc_w_ready,
     output logic [          DATA_W-1:0] wc_w_data,
+    output logic [          STRB_W-1:0] wc_w_strb,
     output logic                        wc_w_last,
     input  logic                        wc_b_valid,
     input  logic                        wc_b_error,
@@ -139,6 +145,8 @@ module sk_append_copy_tb
       job.head_dim = sk_head_dim_e'(ctx_head_dim[c*2+:2]);
       job.page = sk_page_e'(ctx_page[c*2+:2]);
       job.fp8 = ctx_fp8[c];
+      job.k_inv_scale = ctx_k_inv_scale[c*FP32_W+:FP32_W];
+      job.v_inv_scale = ctx_v_inv_scale[c*FP32_W+:FP32_W];
       job.new_addr = ctx_new_addr[c*ADDR_W+:ADDR_W];
       job.seq_id = ctx_seq[c*SEQ_W+:SEQ_W];
       job.bt_addr = 64'h1000_0000;
@@ -162,8 +170,8 @@ module sk_append_copy_tb
   assign cmd_bus.dst_page = cmd_dst_page;
   assign cmd_bus.k_lines = cmd_k_lines;
   assign cmd_bus.v_lines = cmd_v_lines;
-  assign cmd_bus.head_dim = HD_128;
-  assign cmd_bus.page = PG_16;
+  assign cmd_bus.head_dim = sk_head_dim_e'(cmd_head_dim);
+  assign cmd_bus.page = sk_page_e'(cmd_page);
   assign cmd_ready = cmd_bus.ready;
 
   // Read clients
@@ -215,6 +223,7 @@ module sk_append_copy_tb
   assign append_bus.aw_ready = wa_aw_ready;
   assign wa_w_valid = append_bus.w_valid;
   assign wa_w_data = append_bus.w_data;
+  assign wa_w_strb = append_bus.w_strb;
   assign wa_w_last = append_bus.w_last;
   assign append_bus.w_ready = wa_w_ready;
   assign append_bus.b_valid = wa_b_valid;
@@ -226,6 +235,7 @@ module sk_append_copy_tb
   assign copy_wr_bus.aw_ready = wc_aw_ready;
   assign wc_w_valid = copy_wr_bus.w_valid;
   assign wc_w_data = copy_wr_bus.w_data;
+  assign wc_w_strb = copy_wr_bus.w_strb;
   assign wc_w_last = copy_wr_bus.w_last;
   assign copy_wr_bus.w_ready = wc_w_ready;
   assign copy_wr_bus.b_valid = wc_b_valid;

@@ -1,27 +1,37 @@
-# Append and page copy smoke test
+# Append, page copy and compress tests
 
 import os
 import random
+import sys
 from collections import deque
 from pathlib import Path
 
 import cocotb
 import cocotb_tools.runner
+import ml_dtypes
+import numpy as np
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 REPOSITORY = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
-CYCLE_LIMIT = 60000
+if str(REPOSITORY / "dv" / "model") not in sys.path:
+    sys.path.insert(0, str(REPOSITORY / "dv" / "model"))
+
+from sk_model import arith, codec  # noqa: E402
+
+CYCLE_LIMIT = 200000
 
 EV_ERROR, EV_APPEND_DONE, EV_COPY_DONE = 0, 2, 4
-ST_SUCCESS, ST_FORMAT = 0, 5
-FMT_BF16, FMT_COMP = 0, 2
+ST_SUCCESS, ST_FORMAT, ST_BUS = 0, 5, 7
+FMT_BF16, FMT_FP8, FMT_COMP = 0, 1, 2
 HEAD_DIM_CODE = {64: 0, 128: 1, 256: 2}
 PAGE_CODE = {16: 0, 32: 1, 64: 2}
 KV_BASE = 0x4000_0000
-FRAME_SHIFT = 14
+FRAME_SHIFT = 16
+HALF_FRAME = 1 << (FRAME_SHIFT - 1)
+FULL_STROBES = (1 << 64) - 1
 
 # Keep C++ compiles to two jobs because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -62,6 +72,25 @@ def frame(page):
     return KV_BASE + (page << FRAME_SHIFT)
 
 
+def bf16_bits(values):
+    return np.asarray(values, dtype=np.float32).astype(ml_dtypes.bfloat16).view(np.uint16)
+
+
+def f32_bits(value):
+    return int(np.asarray(value, dtype=np.float32).view(np.uint32))
+
+
+def lines_of(data):
+    """Little-endian 64-byte lines of a byte string, as integers."""
+    return [int.from_bytes(data[index : index + 64], "little") for index in range(0, len(data), 64)]
+
+
+def elements_of(lines, count):
+    """BF16 elements held by consecutive lines."""
+    data = b"".join(line.to_bytes(64, "little") for line in lines)
+    return np.frombuffer(data[: 2 * count], dtype="<u2")
+
+
 class ReadServer:
     """In-order read responses after a fixed latency, random request ready."""
 
@@ -72,6 +101,7 @@ class ReadServer:
         self.latency = latency
         self.beats = deque()
         self.requests = []
+        self.error_lines = set()
 
     def signal(self, name):
         return getattr(self.dut, f"{self.prefix}_{name}")
@@ -91,11 +121,11 @@ class ReadServer:
             self.signal("rsp_valid").value = 1
             self.signal("rsp_data").value = self.memory.get(line, 0)
             self.signal("rsp_last").value = int(last)
-            self.signal("rsp_error").value = 0
+            self.signal("rsp_error").value = int(line in self.error_lines)
 
 
 class WriteServer:
-    """Write address, data and responses with random backpressure."""
+    """Write address, data and responses with random backpressure; strobes select bytes."""
 
     def __init__(self, dut, prefix, memory):
         self.dut = dut
@@ -105,6 +135,7 @@ class WriteServer:
         self.current = None
         self.responses = deque()
         self.bursts = []
+        self.partial_strobes = 0
 
     def signal(self, name):
         return getattr(self.dut, f"{self.prefix}_{name}")
@@ -123,7 +154,12 @@ class WriteServer:
         w_ready = int(self.current is not None and random.random() < 0.7)
         if int(self.signal("w_valid").value) and w_ready:
             address, beats, index = self.current
-            self.memory[address + 64 * index] = int(self.signal("w_data").value)
+            strobes = int(self.signal("w_strb").value)
+            mask = sum(0xFF << (8 * byte) for byte in range(64) if (strobes >> byte) & 1)
+            if strobes != FULL_STROBES:
+                self.partial_strobes += 1
+            line = address + 64 * index
+            self.memory[line] = (self.memory.get(line, 0) & ~mask) | (int(self.signal("w_data").value) & mask)
             last = int(self.signal("w_last").value)
             assert last == int(index == beats - 1), f"{self.prefix}: w_last at beat {index} of {beats}"
             self.current[2] += 1
@@ -168,6 +204,8 @@ class Bench:
             "ctx_head_dim",
             "ctx_page",
             "ctx_fp8",
+            "ctx_k_inv_scale",
+            "ctx_v_inv_scale",
             "ctx_new_addr",
             "ctx_seq",
             "cmd_valid",
@@ -177,6 +215,8 @@ class Bench:
             "cmd_dst_page",
             "cmd_k_lines",
             "cmd_v_lines",
+            "cmd_head_dim",
+            "cmd_page",
             "xlat_req_ready",
             "xlat_rsp_valid",
             "xlat_rsp_page",
@@ -214,7 +254,9 @@ class Bench:
         dut.ctx_new_rows.value = pack_fields([job.get("rows", 0) for job in jobs], 5)
         dut.ctx_head_dim.value = pack_fields([HEAD_DIM_CODE[job.get("dim", 64)] for job in jobs], 2)
         dut.ctx_page.value = pack_fields([PAGE_CODE[job.get("page", 16)] for job in jobs], 2)
-        dut.ctx_fp8.value = 0
+        dut.ctx_fp8.value = pack_fields([int(job.get("fp8", False)) for job in jobs], 1)
+        dut.ctx_k_inv_scale.value = pack_fields([job.get("k_inv_scale", 0) for job in jobs], 32)
+        dut.ctx_v_inv_scale.value = pack_fields([job.get("v_inv_scale", 0) for job in jobs], 32)
         dut.ctx_new_addr.value = pack_fields([job.get("new_addr", 0) for job in jobs], 64)
         dut.ctx_seq.value = pack_fields([job.get("seq", 0) for job in jobs], 16)
 
@@ -261,23 +303,30 @@ class Bench:
             self.cycle += 1
             assert self.cycle < CYCLE_LIMIT, "cycle watchdog expired"
 
-    async def wait_event(self, kind, job, limit=8000):
+    async def wait_event(self, kind, job, limit=20000):
         for _ in range(limit):
             for event in self.events:
                 if event[0] == job and event[1] == kind:
+                    self.events.remove(event)
                     return event
             await self.tick()
         raise AssertionError(f"no event {kind} for job {job}; events {self.events}")
 
-    def place_rows(self, job):
-        """New K and V rows in memory at new_addr."""
+    def place_rows(self, job, values=None):
+        """New K and V rows in memory at new_addr, random bit patterns unless values (2, rows, D) are given."""
         lines = job["dim"] // 32
         rows = job["rows"]
+        if values is None:
+            values = np.array(
+                [[[random.getrandbits(16) for _ in range(job["dim"])] for _ in range(rows)] for _ in range(2)],
+                dtype=np.uint16,
+            )
+        job["values"] = np.asarray(values, dtype=np.uint16)
         job["k"] = []
         job["v"] = []
         for plane, store in ((0, job["k"]), (1, job["v"])):
             for row in range(rows):
-                data = [random.getrandbits(512) for _ in range(lines)]
+                data = lines_of(job["values"][plane, row].astype("<u2").tobytes())
                 store.append(data)
                 base = job["new_addr"] + 64 * lines * (plane * rows + row)
                 for index, word in enumerate(data):
@@ -285,18 +334,23 @@ class Bench:
 
     def check_rows(self, job, pages):
         lines = job["dim"] // 32
-        half = 1 << (FRAME_SHIFT - 1)
         for row in range(job["rows"]):
             pos = job["qpos0"] + row
             page = pages[pos // job["page"]]
             base = frame(page) + (pos % job["page"]) * 64 * lines
             for index in range(lines):
                 assert self.memory.get(base + 64 * index) == job["k"][row][index], f"K row {row} line {index}"
-                assert self.memory.get(base + half + 64 * index) == job["v"][row][index], f"V row {row} line {index}"
+                assert self.memory.get(base + HALF_FRAME + 64 * index) == job["v"][row][index], f"V row {row} line {index}"
 
-    async def check_forward(self, ctx, job):
+    def read_bytes(self, address, count):
+        data = b"".join(self.memory.get(line, 0).to_bytes(64, "little") for line in range(address & ~63, address + count, 64))
+        return data[address & 63 : (address & 63) + count]
+
+    async def read_forward(self, ctx, job):
+        """Forward buffer slices of both planes as (2, rows, lines) integers."""
         dut = self.dut
         assert (int(dut.fk_ready.value) >> ctx) & 1 and (int(dut.fv_ready.value) >> ctx) & 1, "forward ready"
+        slices = [[[0] * (job["dim"] // 32) for _ in range(job["rows"])] for _ in range(2)]
         for row in range(job["rows"]):
             for part in range(job["dim"] // 32):
                 for prefix in ("fk", "fv"):
@@ -307,23 +361,57 @@ class Bench:
                 await self.tick()
                 dut.fk_rd_enable.value = 0
                 dut.fv_rd_enable.value = 0
-                assert int(dut.fk_rd_data.value) == job["k"][row][part], f"forward K row {row} slice {part}"
-                assert int(dut.fv_rd_data.value) == job["v"][row][part], f"forward V row {row} slice {part}"
+                slices[0][row][part] = int(dut.fk_rd_data.value)
+                slices[1][row][part] = int(dut.fv_rd_data.value)
+        return slices
 
-    async def run_job(self, ctx, job):
+    async def check_forward(self, ctx, job):
+        slices = await self.read_forward(ctx, job)
+        for row in range(job["rows"]):
+            for part in range(job["dim"] // 32):
+                assert slices[0][row][part] == job["k"][row][part], f"forward K row {row} slice {part}"
+                assert slices[1][row][part] == job["v"][row][part], f"forward V row {row} slice {part}"
+
+    async def run_job(self, ctx, job, values=None):
         self.contexts[ctx] = None
         await self.tick(2)
-        self.place_rows(job)
+        self.place_rows(job, values)
         self.contexts[ctx] = job
         await self.tick()
+
+    async def command(self, job, compress, src, dst, k_lines=0, v_lines=0, dim=64, page=16):
+        dut = self.dut
+        dut.cmd_valid.value = 1
+        dut.cmd_job.value = job
+        dut.cmd_compress.value = int(compress)
+        dut.cmd_src_page.value = src
+        dut.cmd_dst_page.value = dst
+        dut.cmd_k_lines.value = k_lines
+        dut.cmd_v_lines.value = v_lines
+        dut.cmd_head_dim.value = HEAD_DIM_CODE[dim]
+        dut.cmd_page.value = PAGE_CODE[page]
+        for _ in range(200):
+            ready = int(dut.cmd_ready.value)
+            await self.tick()
+            if ready:
+                break
+        else:
+            raise AssertionError("command not accepted")
+        dut.cmd_valid.value = 0
+        return await self.wait_event(EV_COPY_DONE, job, limit=60000)
+
+
+async def reset_bench(dut):
+    bench = Bench(dut)
+    await bench.start()
+    return bench
 
 
 @cocotb.test()
 async def append_and_copy(dut):
-    """Rows straddling a page, an epoch flip, a compressed page, a copy and a compress."""
+    """BF16 rows straddling a page, an epoch flip, a compressed page and a frame copy."""
     random.seed(int(os.environ.get("SK_SEED", "3")))
-    bench = Bench(dut)
-    await bench.start()
+    bench = await reset_bench(dut)
     max_head_dim = int(dut.MAX_HEAD_DIM.value)
     dim = min(128, max_head_dim)
 
@@ -365,64 +453,222 @@ async def append_and_copy(dut):
     bench.check_rows(job, {2: 51})
     await bench.tick(3)
     assert bench.held == [0, 0], f"translations still held {bench.held}"
-    log(f"epoch flip: released, translated again, rows written to the new page")
+    log("epoch flip: released, translated again, rows written to the new page")
     bench.new_reads.latency = 40
 
-    # Compressed page refuses the append
-    writes_before = len(bench.append_writes.bursts)
-    seq = 0x23
-    bench.pages[(seq, 0)] = (60, FMT_COMP)
-    job = dict(job=5, seq=seq, qpos0=3, rows=2, dim=dim, page=16, new_addr=0x40_0000)
-    await bench.run_job(0, job)
-    event = await bench.wait_event(EV_APPEND_DONE, 5)
-    assert (5, EV_ERROR, ST_FORMAT, 0) in bench.events, f"format error event, events {bench.events}"
-    assert event[2] == ST_FORMAT
-    assert len(bench.append_writes.bursts) == writes_before, "no write into a compressed page"
-    await bench.tick(3)
-    assert bench.held[bench.epoch] == 0, "refused translation released"
-    log("compressed page refused with a format error")
+    # Pages that do not suit the slot refuse the append
+    for number, (fp8, page_format) in enumerate(((False, FMT_COMP), (False, FMT_FP8), (True, FMT_BF16), (True, FMT_COMP))):
+        writes_before = len(bench.append_writes.bursts)
+        seq = 0x23 + number
+        bench.pages[(seq, 0)] = (60 + number, page_format)
+        job = dict(job=5, seq=seq, qpos0=3, rows=2, dim=dim, page=16, new_addr=0x40_0000, fp8=fp8)
+        await bench.run_job(0, job)
+        event = await bench.wait_event(EV_APPEND_DONE, 5)
+        error = (5, EV_ERROR, ST_FORMAT, 0)
+        assert error in bench.events, f"format error event, events {bench.events}"
+        bench.events.remove(error)
+        assert event[2] == ST_FORMAT
+        assert len(bench.append_writes.bursts) == writes_before, "no write into a page of another format"
+        await bench.tick(3)
+        assert bench.held[bench.epoch] == 0, "refused translation released"
+        log(f"{'FP8' if fp8 else 'BF16'} slot refused a page of format {page_format} with a format error")
 
-    # Copy of a frame
-    src, dst, k_lines, v_lines = 7, 9, 40, 70
-    half = 1 << (FRAME_SHIFT - 1)
-    for index in range(k_lines):
-        bench.memory[frame(src) + 64 * index] = random.getrandbits(512)
-    for index in range(v_lines):
-        bench.memory[frame(src) + half + 64 * index] = random.getrandbits(512)
-    dut.cmd_valid.value = 1
-    dut.cmd_job.value = 6
-    dut.cmd_compress.value = 0
-    dut.cmd_src_page.value = src
-    dut.cmd_dst_page.value = dst
-    dut.cmd_k_lines.value = k_lines
-    dut.cmd_v_lines.value = v_lines
-    for _ in range(100):
-        ready = int(dut.cmd_ready.value)
-        await bench.tick()
-        if ready:
-            break
-    dut.cmd_valid.value = 0
-    event = await bench.wait_event(EV_COPY_DONE, 6)
-    assert event[2] == ST_SUCCESS and event[3] == (v_lines << 16) | (k_lines << 4), f"copy event {event}"
-    for index in range(k_lines):
-        assert bench.memory.get(frame(dst) + 64 * index) == bench.memory[frame(src) + 64 * index], f"K line {index}"
-    for index in range(v_lines):
-        assert bench.memory.get(frame(dst) + half + 64 * index) == bench.memory[frame(src) + half + 64 * index]
-    log(f"copy of {k_lines} K and {v_lines} V lines in bursts {bench.copy_writes.bursts}")
+    # Copy of a frame, and one with an empty K plane
+    for job_id, src, dst, k_lines, v_lines in ((6, 7, 9, 40, 70), (7, 10, 11, 0, 3)):
+        bench.copy_writes.bursts.clear()
+        for index in range(k_lines):
+            bench.memory[frame(src) + 64 * index] = random.getrandbits(512)
+        for index in range(v_lines):
+            bench.memory[frame(src) + HALF_FRAME + 64 * index] = random.getrandbits(512)
+        event = await bench.command(job_id, False, src, dst, k_lines, v_lines)
+        assert event[2] == ST_SUCCESS and event[3] == (v_lines << 16) | (k_lines << 4), f"copy event {event}"
+        for index in range(k_lines):
+            assert bench.memory.get(frame(dst) + 64 * index) == bench.memory[frame(src) + 64 * index], f"K line {index}"
+        for index in range(v_lines):
+            assert bench.memory.get(frame(dst) + HALF_FRAME + 64 * index) == bench.memory[
+                frame(src) + HALF_FRAME + 64 * index
+            ], f"V line {index}"
+        written = sum(beats for _, beats in bench.copy_writes.bursts)
+        assert written == k_lines + v_lines, f"copy wrote {written} lines"
+        log(f"copy of {k_lines} K and {v_lines} V lines in bursts {bench.copy_writes.bursts}")
 
-    # Compress is refused until it is built
-    dut.cmd_valid.value = 1
-    dut.cmd_job.value = 7
-    dut.cmd_compress.value = 1
-    for _ in range(100):
-        ready = int(dut.cmd_ready.value)
-        await bench.tick()
-        if ready:
-            break
-    dut.cmd_valid.value = 0
-    event = await bench.wait_event(EV_COPY_DONE, 7)
-    assert event[2] == ST_FORMAT, f"compress event {event}"
-    log("compress answered with a format error")
+
+def fp8_row_values(dim, rows, inv_scale):
+    """BF16 rows that reach saturation, ties, E4M3 subnormals, zeros, infinities and NaN after scaling."""
+    targets = [448.0, 464.0, 465.0, 479.0, 480.0, 500.0, 1.0e6, 240.0, 2.0**-6, 0.9 * 2.0**-6, 2.0**-9,
+               2.0**-10, 1.5 * 2.0**-10, 3.0 * 2.0**-10, 2.0**-11, 1.0, 1.0625, 1.1875, 3.0e-3]
+    special = [0x7FC0, 0xFFC1, 0x7F81, 0x7F80, 0xFF80, 0x0000, 0x8000, 0x0001, 0x8003, 0x7F7F, 0xFF7F]
+    values = np.empty((2, rows, dim), dtype=np.uint16)
+    for plane in range(2):
+        scale = float(np.asarray(inv_scale[plane], dtype=np.uint32).view(np.float32))
+        gauss = bf16_bits(np.random.normal(0.0, 40.0 / scale, size=(rows, dim)))
+        picked = np.array([random.choice(targets) * random.choice((1, -1)) / scale for _ in range(rows * dim)])
+        scaled = bf16_bits(picked).reshape(rows, dim)
+        chosen = np.array([random.choice(special) for _ in range(rows * dim)], dtype=np.uint16).reshape(rows, dim)
+        kind = np.random.randint(0, 4, size=(rows, dim))
+        values[plane] = np.where(kind == 0, chosen, np.where(kind == 1, scaled, gauss))
+    return values
+
+
+@cocotb.test()
+async def fp8_appends(dut):
+    """FP8 rows straddling pages and 4 KiB, stored as E4M3 codes and forwarded as their BF16 values."""
+    random.seed(int(os.environ.get("SK_SEED", "3")) + 1)
+    np.random.seed(int(os.environ.get("SK_SEED", "3")) + 1)
+    bench = await reset_bench(dut)
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    scales = (f32_bits(23.7), f32_bits(0.013))
+    cases = [
+        dict(job=1, seq=0x41, qpos0=16 * 3 + 14, rows=5, dim=64, page=16, new_addr=0x50_0000),
+        dict(job=2, seq=0x42, qpos0=32 * 2 + 10, rows=16, dim=max_head_dim, page=32, new_addr=0x51_0040),
+        dict(job=3, seq=0x43, qpos0=64 * 1 + 63, rows=2, dim=min(128, max_head_dim), page=64, new_addr=0x52_0000),
+    ]
+    for number, job in enumerate(cases):
+        job.update(fp8=True, k_inv_scale=scales[0], v_inv_scale=scales[1])
+        first = job["qpos0"] // job["page"]
+        pages = {first: 70 + 2 * number, first + 1: 71 + 2 * number}
+        for block, page in pages.items():
+            bench.pages[(job["seq"], block)] = (page, FMT_FP8)
+        values = fp8_row_values(job["dim"], job["rows"], scales)
+        ctx = number % 2
+        await bench.run_job(ctx, job, values)
+        event = await bench.wait_event(EV_APPEND_DONE, job["job"])
+        assert event[2] == ST_SUCCESS, f"FP8 append status {event[2]}"
+
+        # Page bytes hold the codes at (pos mod P) * D + d
+        codes = np.stack([arith.e4m3_quant(values[plane].ravel(), scales[plane]) for plane in range(2)])
+        codes = codes.reshape(2, job["rows"], job["dim"])
+        for row in range(job["rows"]):
+            pos = job["qpos0"] + row
+            base = frame(pages[pos // job["page"]]) + (pos % job["page"]) * job["dim"]
+            for plane in range(2):
+                stored = np.frombuffer(bench.read_bytes(base + plane * HALF_FRAME, job["dim"]), dtype=np.uint8)
+                mismatch = np.nonzero(stored != codes[plane, row])[0]
+                assert mismatch.size == 0, (
+                    f"plane {plane} row {row} dim {mismatch[0]}: value {values[plane, row, mismatch[0]]:#06x} "
+                    f"stored {stored[mismatch[0]]:#04x}, expected {codes[plane, row, mismatch[0]]:#04x}"
+                )
+        assert bench.append_writes.partial_strobes == 0, "append wrote partial beats"
+        for address, beats in bench.append_writes.bursts:
+            assert (address % 4096) + 64 * beats <= 4096, f"burst at {address:#x} crosses 4 KiB"
+
+        # Forward buffer holds the BF16 value of each stored code
+        await bench.tick(3)
+        slices = await bench.read_forward(ctx, job)
+        for plane in range(2):
+            expected = arith.e4m3_to_bf16(codes[plane])
+            for row in range(job["rows"]):
+                forwarded = elements_of(slices[plane][row], job["dim"])
+                mismatch = np.nonzero(forwarded != expected[row])[0]
+                assert mismatch.size == 0, (
+                    f"forward plane {plane} row {row} dim {mismatch[0]}: {forwarded[mismatch[0]]:#06x}, "
+                    f"expected {expected[row, mismatch[0]]:#06x}"
+                )
+        saturated = int(np.count_nonzero((codes & 0x7F) == 0x7E))
+        nan = int(np.count_nonzero(codes == 0x7F))
+        subnormal = int(np.count_nonzero(((codes & 0x78) == 0) & ((codes & 0x7) != 0)))
+        log(
+            f"FP8 D={job['dim']} P={job['page']}: {job['rows']} rows from position {job['qpos0']}, "
+            f"{saturated} saturated, {nan} NaN, {subnormal} subnormal codes, bursts {bench.append_writes.bursts}"
+        )
+        bench.append_writes.bursts.clear()
+        assert bench.held == [0, 0], f"translations still held {bench.held}"
+
+
+def gaussian_plane(elements, sigma):
+    return bf16_bits(np.random.normal(0.0, sigma, size=elements))
+
+
+def wild_plane(elements):
+    """Random bit patterns, whose exponent jumps force escape codes."""
+    return np.random.randint(0, 1 << 16, size=elements).astype(np.uint16)
+
+
+async def check_compress(bench, job, src, dst, dim, page, k_plane, v_plane):
+    raw_lines = 2 * page * dim // 64
+    for plane, values in ((0, k_plane), (1, v_plane)):
+        for index, line in enumerate(lines_of(values.astype("<u2").tobytes())):
+            bench.memory[frame(src) + plane * HALF_FRAME + 64 * index] = line
+        for index in range(raw_lines + 8):
+            bench.memory[frame(dst) + plane * HALF_FRAME + 64 * index] = random.getrandbits(512)
+    bench.copy_writes.bursts.clear()
+    event = await bench.command(job, True, src, dst, dim=dim, page=page)
+    result_format, k_data, v_data = codec.compress_page(k_plane, v_plane)
+    k_lines, v_lines = len(k_data) // 64, len(v_data) // 64
+    expected = (v_lines << 16) | (k_lines << 4) | int(result_format)
+    assert event[2] == ST_SUCCESS, f"compress status {event[2]}"
+    assert event[3] == expected, (
+        f"compress result format {event[3] & 3} lines {(event[3] >> 4) & 0xFFF}/{(event[3] >> 16) & 0xFFF}, "
+        f"expected {int(result_format)} lines {k_lines}/{v_lines}"
+    )
+    for plane, data in ((0, k_data), (1, v_data)):
+        stored = bench.read_bytes(frame(dst) + plane * HALF_FRAME, len(data))
+        if stored != data:
+            offset = next(index for index in range(len(data)) if stored[index] != data[index])
+            raise AssertionError(f"plane {plane} byte {offset} of {len(data)} differs")
+    for address, beats in bench.copy_writes.bursts:
+        offset = address - frame(dst)
+        plane = int(offset >= HALF_FRAME)
+        assert offset - plane * HALF_FRAME + 64 * beats <= 64 * raw_lines, f"write at {address:#x} leaves the plane"
+        assert (address % 4096) + 64 * beats <= 4096, f"burst at {address:#x} crosses 4 KiB"
+    return int(result_format), k_lines, v_lines
+
+
+@cocotb.test()
+async def compress_pages(dut):
+    """Compress of Gaussian pages, pages that fall back to raw, and a read error."""
+    random.seed(int(os.environ.get("SK_SEED", "3")) + 2)
+    np.random.seed(int(os.environ.get("SK_SEED", "3")) + 2)
+    bench = await reset_bench(dut)
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    shapes = [(dim, page) for dim in (64, 128, 256) for page in (16, 32, 64) if dim <= max_head_dim]
+    job = 0
+
+    # Gaussian pages compress
+    for dim, page in shapes:
+        for sigma in (1.0, 0.02):
+            elements = dim * page
+            k_plane = gaussian_plane(elements, sigma)
+            v_plane = gaussian_plane(elements, 3.0 * sigma)
+            start = bench.cycle
+            result = await check_compress(bench, job % 8, 20, 21, dim, page, k_plane, v_plane)
+            assert result[0] == FMT_COMP, f"Gaussian page D={dim} P={page} did not compress"
+            log(
+                f"compress D={dim} P={page} sigma {sigma}: K {result[1]} V {result[2]} of {2 * elements // 64} lines "
+                f"in {bench.cycle - start} cycles"
+            )
+            job += 1
+
+    # Either plane too long falls back to the raw page
+    for dim, page in (shapes[0], shapes[-1]):
+        elements = dim * page
+        for wild in ("K", "V", "both"):
+            k_plane = wild_plane(elements) if wild in ("K", "both") else gaussian_plane(elements, 1.0)
+            v_plane = wild_plane(elements) if wild in ("V", "both") else gaussian_plane(elements, 1.0)
+            result = await check_compress(bench, job % 8, 22, 23, dim, page, k_plane, v_plane)
+            assert result == (FMT_BF16, 2 * elements // 64, 2 * elements // 64), f"fallback result {result}"
+            log(f"compress D={dim} P={page} with a wild {wild} plane fell back to {result[1]} raw lines")
+            job += 1
+
+    # A read error completes the command with a bus error
+    dim, page = shapes[0]
+    elements = dim * page
+    bench.copy_reads.error_lines = {frame(24) + HALF_FRAME + 64 * 5}
+    for plane in range(2):
+        for index in range(2 * elements // 64):
+            bench.memory[frame(24) + plane * HALF_FRAME + 64 * index] = 0
+    event = await bench.command(job % 8, True, 24, 25, dim=dim, page=page)
+    assert event[2] == ST_BUS, f"status {event[2]} after a read error"
+    bench.copy_reads.error_lines = set()
+    log("read error during compress reported as a bus error")
+
+    # A command after the error runs normally
+    job += 1
+    k_plane = gaussian_plane(elements, 1.0)
+    v_plane = gaussian_plane(elements, 1.0)
+    result = await check_compress(bench, job % 8, 26, 27, dim, page, k_plane, v_plane)
+    assert result[0] == FMT_COMP
+    log("compress after the error succeeded")
 
 
 # pytest entry
@@ -442,11 +688,16 @@ def test_append_copy(parameters):
         "ram/sim/sim.f",
         "arith/arith.f",
         "decoder/decoder.f",
+        "decoder/codec.f",
         "qo/qo.f",
         "append/append.f",
         "checkers/sk_common_chk.f",
         "checkers/sk_dec_chk.f",
     )
+    checkers = rtl / "checkers"
+    sources += sorted(checkers.glob("sk_append_copy_*_chk.sv"))
+    sources += sorted(checkers.glob("sk_comp_*_chk.sv")) + sorted(checkers.glob("sk_compress_*_chk.sv"))
+    sources.append(checkers / "sk_bind_codec.sv")
     sources.append(HERE / "sk_append_copy_tb.sv")
     runner = cocotb_tools.runner.get_runner("verilator")
     runner.build(
