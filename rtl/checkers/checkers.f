@@ -1,0 +1,9 @@
+-F rtl/checkers/sk_common_chk.f
+-F rtl/checkers/sk_arith_chk.f
+-f rtl/checkers/sk_ctrl_chk.f
+-F rtl/checkers/sk_dec_chk.f
+-F rtl/checkers/sk_comp_chk.f
+rtl/checkers/sk_bt_walker_chk.sv
+rtl/checkers/sk_kv_fetch_chk.sv
+rtl/checkers/sk_bind_mem.sv
+-F rtl/checkers/sk_final_chk.f

@@ -1,0 +1,187 @@
+// Write master checker
+
+module sk_finalize_arb_chk
+  import sk_pkg::*;
+(
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [WR_CLIENTS-1:0]                       client_aw_valid,
+    input logic [WR_CLIENTS-1:0]                       client_aw_ready,
+    input logic [WR_CLIENTS-1:0][(ADDR_W+BEATS_W)-1:0] client_aw,
+    input logic [WR_CLIENTS-1:0]                       client_w_valid,
+    input logic [WR_CLIENTS-1:0]                       client_w_ready,
+    input logic [WR_CLIENTS-1:0][   (DATA_W+STRB_W):0] client_w,
+    input logic [WR_CLIENTS-1:0]                       client_b_valid,
+    input logic                                        aw_accept,
+    input logic [   BEATS_W-1:0]                       accept_beats,
+    input logic [  AXI_ID_W-1:0]                       awid,
+    input logic [    ADDR_W-1:0]                       awaddr,
+    input logic [           7:0]                       awlen,
+    input logic [           2:0]                       awsize,
+    input logic [           1:0]                       awburst,
+    input logic                                        awlock,
+    input logic [           3:0]                       awcache,
+    input logic [           2:0]                       awprot,
+    input logic                                        awvalid,
+    input logic                                        awready,
+    input logic [    DATA_W-1:0]                       wdata,
+    input logic [    STRB_W-1:0]                       wstrb,
+    input logic                                        wlast,
+    input logic                                        wvalid,
+    input logic                                        wready,
+    input logic [  AXI_ID_W-1:0]                       bid,
+    input logic                                        bvalid,
+    input logic                                        bready
+);
+
+  localparam int OrderSlots = 8;
+  localparam int SlotWidth = $clog2(OrderSlots);
+
+  // Stay quiet until the first reset, because a clock rising from X at time 0 is an edge.
+  // The flag starts from its declaration since nothing can clear it before that reset.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || !reset_seen);
+
+  // Client handshakes
+  for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_client
+    sk_handshake_chk #(
+        .WIDTH(ADDR_W + BEATS_W)
+    ) u_aw_chk (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(client_aw_valid[client]),
+        .ready(client_aw_ready[client]),
+        .data (client_aw[client])
+    );
+
+    sk_handshake_chk #(
+        .WIDTH(DATA_W + STRB_W + 1)
+    ) u_w_chk (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(client_w_valid[client]),
+        .ready(client_w_ready[client]),
+        .data (client_w[client])
+    );
+  end
+
+  // AXI handshakes
+  sk_handshake_chk #(
+      .WIDTH(AXI_ID_W + ADDR_W + 8 + 3 + 2 + 1 + 4 + 3)
+  ) u_axi_aw_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(awvalid),
+      .ready(awready),
+      .data ({awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot})
+  );
+
+  sk_handshake_chk #(
+      .WIDTH(DATA_W + STRB_W + 1)
+  ) u_axi_w_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(wvalid),
+      .ready(wready),
+      .data ({wdata, wstrb, wlast})
+  );
+
+  // Burst attributes
+  assert_aw_attributes :
+  assert property (awvalid |-> awsize == AXI_SIZE_64B && awburst == AXI_BURST_INCR && !awlock &&
+      awcache == AXI_CACHE && awprot == AXI_PROT && awid < AXI_ID_W'(WR_CLIENTS))
+  else $error("AW attributes differ from the fixed set");
+
+  assert_aw_page :
+  assert property (awvalid |-> awlen < 8'd64 && awaddr[LINE_SHIFT-1:0] == '0 &&
+      13'(awaddr[11:LINE_SHIFT]) + 13'(awlen) < 13'(64))
+  else $error("AW burst crosses 4 KiB or exceeds 64 beats");
+
+  assert_bready :
+  assert property ($past(rst_n) |-> bready)
+  else $error("BREADY low out of reset");
+
+  // WLAST on exactly the last beat of each accepted burst, in acceptance order
+  logic [BEATS_W-1:0] slot_beats[OrderSlots];
+  logic [SlotWidth:0] slot_count;
+  logic [SlotWidth-1:0] slot_head;
+  logic [SlotWidth-1:0] slot_tail;
+  logic [BEATS_W-1:0] w_beat;
+  logic w_done;
+
+  assign w_done = wvalid && wready && wlast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_count <= '0;
+      slot_head <= '0;
+      slot_tail <= '0;
+      w_beat <= '0;
+    end else begin
+      if (aw_accept) begin
+        slot_beats[slot_tail] <= accept_beats;
+        slot_tail <= slot_tail + 1'b1;
+      end
+      if (w_done) begin
+        slot_head <= slot_head + 1'b1;
+      end
+      slot_count <= slot_count + (SlotWidth + 1)'(aw_accept) - (SlotWidth + 1)'(w_done);
+      if (wvalid && wready) begin
+        w_beat <= wlast ? '0 : w_beat + 1'b1;
+      end
+    end
+  end
+
+  assert_w_has_burst :
+  assert property (wvalid |-> slot_count != '0)
+  else $error("W beat without an accepted burst");
+
+  assert_wlast :
+  assert property (wvalid |-> wlast == (w_beat == slot_beats[slot_head] - 1'b1))
+  else $error("WLAST not on the last beat of its burst");
+
+  assert_order_slots :
+  assert property (slot_count < (SlotWidth + 1)'(OrderSlots))
+  else $error("more bursts open than the checker tracks");
+
+  // Responses never outnumber bursts, per client
+  logic [15:0] issued  [WR_CLIENTS];
+  logic [15:0] answered[WR_CLIENTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int client = 0; client < WR_CLIENTS; client++) begin
+        issued[client]   <= '0;
+        answered[client] <= '0;
+      end
+    end else begin
+      for (int client = 0; client < WR_CLIENTS; client++) begin
+        issued[client]   <= issued[client] + 16'(awvalid && awready && awid == AXI_ID_W'(client));
+        answered[client] <= answered[client] + 16'(client_b_valid[client]);
+      end
+    end
+  end
+
+  assert_b_id :
+  assert property (bvalid |-> bid < AXI_ID_W'(WR_CLIENTS))
+  else $error("write response with an ID no client uses");
+
+  for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_count
+    assert_b_count :
+    assert property (client_b_valid[client] |-> answered[client] < issued[client])
+    else $error("more write responses than bursts for a client");
+  end
+
+endmodule
