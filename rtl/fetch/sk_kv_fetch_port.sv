@@ -46,7 +46,7 @@ module sk_kv_fetch_port
       .clk        (clk),
       .rst_n      (rst_n),
       .request    ({side_valid, kv_valid}),
-      .advance    (slice_ready),
+      .advance    (slice_ready && (kv_valid || side_valid)),
       .grant      (grant),
       .grant_index(grant_index)
   );
