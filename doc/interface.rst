@@ -156,18 +156,18 @@ Every burst is INCR with size 6 (64-byte beats), at most 64 beats long, and neve
      - Class
      - Ordering
    * - read 0
-     - 0 to 13
+     - 0 to MAX_BURSTS - 1
      - K plane bursts
      - any order between IDs
    * - read 1
-     - 0 to 13
+     - 0 to MAX_BURSTS - 1
      - V plane bursts
      - any order between IDs
-   * - read 0 and 1
+   * - read 0
      - 14
      - control reads: descriptors, block-table lines, Q, new rows
      - in order
-   * - read 0 and 1
+   * - read 1
      - 15
      - copy reads for copy and compress commands
      - in order
@@ -806,7 +806,7 @@ Copy writes k_lines lines of the source frame's K plane and v_lines lines of its
 Failed and aborted jobs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every descriptor completes exactly once, with one record. When a job meets several errors, its status is that of the first one detected, and which one that is depends on timing. A descriptor that cannot be read completes with tag 0 and bus error. A record write that returns an error still advances CRING_TAIL. A compress command that falls back to raw planes reports result_format 0 and k_lines and v_lines equal to the raw plane length (2PD/64). A failed or aborted attention job stops issuing reads and writes. Its output and LSE buffers hold unspecified data (some rows may have been written). Its new rows may or may not have been written to their pages; you must treat them as not appended and run the step again. Its record is written only when nothing of the job is in flight on any port. Other jobs, including the other context's job, are never affected.
+Every descriptor completes exactly once, with one record. When a job meets several errors, its status is that of the first one detected, and which one that is depends on timing. A descriptor that cannot be read completes with tag 0 and bus error. A record write that returns an error still advances CRING_TAIL. A compress command that falls back to raw planes reports result_format 0 and k_lines and v_lines equal to the raw plane length (2PD/64). A failed or aborted attention job stops issuing reads and writes. Its output and LSE buffers hold unspecified data (some rows may have been written). Its new rows may or may not have been written to their pages; you must treat them as not appended and run the step again. Its record is written only when none of its data reads (K and V bursts, new rows) and none of its writes is in flight. A block-table line read or a Q read issued for it may still return after the record, and is discarded. Other jobs, including the other context's job, are never affected.
 
 Ordering
 --------
