@@ -102,6 +102,7 @@ module sk_comp_decoder
       .pop     (beat_pop)
   );
 
+  // Split the view into words
   logic [WordBits-1:0] window[WindowWords];
 
   for (genvar beat = 0; beat < ViewBeats; beat++) begin : g_window

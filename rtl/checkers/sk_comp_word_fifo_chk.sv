@@ -1,0 +1,45 @@
+// Compressed stream beat FIFO checker
+
+module sk_comp_word_fifo_chk #(
+    parameter int DEPTH = 8,
+    parameter int COUNT_WIDTH = 4,
+    parameter int POP_WIDTH = 3
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   push,
+    input logic [COUNT_WIDTH-1:0] count,
+    input logic [  POP_WIDTH-1:0] pop
+);
+
+  // Stay quiet until the first reset, because a clock rising from X at time 0 is an edge.
+  // The flag starts from its declaration since nothing can clear it before that reset.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || !reset_seen);
+
+  // Check occupancy
+  assert_count_bound :
+  assert property (int'(count) <= DEPTH)
+  else $error("beat count above DEPTH");
+
+  assert_no_underflow :
+  assert property (COUNT_WIDTH'(pop) <= count)
+  else $error("pop of more beats than held");
+
+  assert_count_tracks :
+  assert property (count == $past(count) + COUNT_WIDTH'($past(push)) - COUNT_WIDTH'($past(pop)))
+  else $error("count does not follow pushes and pops");
+
+endmodule
