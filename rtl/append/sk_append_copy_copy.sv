@@ -298,7 +298,7 @@ module sk_append_copy_copy
         ev_data[27:16] <= stream_lines[1];
         ev_data[15:4]  <= stream_lines[0];
         ev_data[1:0]   <= FMT_COMP;
-      end else begin
+      end else if (compress) begin
         ev_data[27:16] <= plane_lines(1'b1);
         ev_data[15:4]  <= plane_lines(1'b0);
         ev_data[1:0]   <= FMT_BF16;

@@ -1,0 +1,145 @@
+# Samarkand-PAE checks
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD := build
+BUILDS := default small
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+TEST_JOBS ?= 6
+PYTEST_ARGS ?= -n $(TEST_JOBS) --dist loadfile
+MUTANT_JOBS ?= 6
+
+LINT_WAIVERS := scripts/lint_waivers.vlt
+LATCH_WAIVERS := scripts/latch_waivers.txt
+SIM_LIST := -F rtl/ram/sim/sim.f
+CHECKER_LIST := -f rtl/checkers/checkers.f
+CELL_LISTS := -F rtl/common/common.f -F rtl/ram/ram.f $(SIM_LIST) -F rtl/checkers/sk_common_chk.f
+
+# Common cells at parameter corners, as top:NAME=VALUE,...
+CELL_CASES := \
+	sk_fifo:WIDTH=8,DEPTH=2 sk_fifo:WIDTH=33,DEPTH=5 sk_fifo:WIDTH=1,DEPTH=16 \
+	sk_fifo_ram:WIDTH=8,DEPTH=3 sk_fifo_ram:WIDTH=64,DEPTH=256 sk_fifo_ram:WIDTH=512,DEPTH=512 \
+	sk_reg_slice:WIDTH=1 sk_reg_slice:WIDTH=512 \
+	sk_rr_arb:N=1 sk_rr_arb:N=2 sk_rr_arb:N=5 \
+	sk_wrr_arb:N=1,WEIGHT_WIDTH=1 sk_wrr_arb:N=4,WEIGHT_WIDTH=4 sk_wrr_arb:N=7,WEIGHT_WIDTH=3 \
+	sk_delay:STAGES=0 sk_delay:STAGES=1 sk_delay:WIDTH=1,STAGES=5 \
+	sk_popcount:WIDTH=1 sk_popcount:WIDTH=32 sk_popcount:WIDTH=33 \
+	sk_prefix_count:WIDTH=1 sk_prefix_count:WIDTH=5 sk_prefix_count:WIDTH=32 \
+	sk_ram_sp:DEPTH=16,WIDTH=8 sk_ram_sp:DEPTH=100,WIDTH=40 sk_ram_sp:DEPTH=512,WIDTH=512 \
+	sk_ram_sp:DEPTH=64,WIDTH=256 sk_ram_sp:DEPTH=3000,WIDTH=39 sk_ram_sp:DEPTH=100,WIDTH=100 \
+	sk_ram_1r1w:DEPTH=16,WIDTH=8 sk_ram_1r1w:DEPTH=512,WIDTH=512 sk_ram_1r1w:DEPTH=128,WIDTH=64 \
+	sk_ram_1r1w:DEPTH=200,WIDTH=46
+
+# Share compiled Verilator run-time objects between test builds
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+endif
+
+.PHONY: all lint lint-cells lint-top elab test mutants model clean
+
+all: lint test elab
+
+lint: lint-cells lint-top
+
+lint-cells:
+	@mkdir -p $(BUILD)/lint/cells
+	@for case in $(CELL_CASES); do \
+	  top=$${case%%:*}; \
+	  parameters=$$(echo "$${case#*:}" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "lint: $$top $$parameters"; \
+	  $(VERILATOR) --lint-only -Wall --assert --quiet --Mdir $(BUILD)/lint/cells \
+	    --top-module $$top $$parameters $(LINT_WAIVERS) $(CELL_LISTS); \
+	  $(SLANG) -Werror -q --top $$top $$parameters $(CELL_LISTS); \
+	done
+
+lint-top:
+	@mkdir -p $(BUILD)/lint
+	@for build in $(BUILDS); do \
+	  echo "lint: verilator, $$build build"; \
+	  $(VERILATOR) --lint-only -Wall --assert --quiet --Mdir $(BUILD)/lint/$$build \
+	    --top-module sk_top $(LINT_WAIVERS) -f rtl/build_$$build.f $(SIM_LIST) $(CHECKER_LIST); \
+	  echo "lint: slang, $$build build"; \
+	  $(SLANG) -Werror -q --top sk_top -f rtl/build_$$build.f $(SIM_LIST) $(CHECKER_LIST); \
+	done
+
+# List latches by output wire, and keep only those a waiver line names
+elab:
+	@mkdir -p $(BUILD)/elab
+	@test -f $(LATCH_WAIVERS) || { echo "elab: $(LATCH_WAIVERS) is missing"; exit 1; }
+	@if awk '!/^#/ && NF == 1' $(LATCH_WAIVERS) | grep -q .; then \
+	  echo "elab: every latch waiver needs a reason"; exit 1; \
+	fi
+	@for build in $(BUILDS); do \
+	  echo "elab: yosys, $$build build"; \
+	  out=$(BUILD)/elab/$$build; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $$out.log -p " \
+	    read_slang --top sk_top -f rtl/build_$$build.f $(SIM_LIST); \
+	    hierarchy -top sk_top; \
+	    proc; \
+	    tee -q -o $$out.latches select -list t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u %co:+[Q] w:* %i; \
+	    check -assert; \
+	    tee -q -o $$out.stat stat" \
+	    || { echo "elab: yosys failed on the $$build build, see $$out.log"; exit 1; }; \
+	  awk '!/^#/ && NF > 1 { print $$1 }' $(LATCH_WAIVERS) > $$out.waived; \
+	  latches=$$(grep -v -F -f $$out.waived $$out.latches | grep -c . || true); \
+	  cells=$$(awk '$$2 == "cells" { print $$1; exit }' $$out.stat); \
+	  if [ "$$latches" -ne 0 ]; then \
+	    echo "elab: $$build build has latches without a waiver:"; \
+	    grep -v -F -f $$out.waived $$out.latches; \
+	    exit 1; \
+	  fi; \
+	  echo "elab: $$build build has $$cells cells, no unwaived latch, loop, undriven or multiply driven net"; \
+	done
+
+# Run test files in parallel, one file per worker, so unit builds are never shared
+test:
+	@mkdir -p $(BUILD)/test
+	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} \
+	  $(PYTHON) -m pytest -q dv --junitxml=$(BUILD)/test/junit.xml $(PYTEST_ARGS)
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS)
+
+model:
+	$(MAKE) -C dv/murphi
+
+clean:
+	rm -rf $(BUILD)
+
+# Synthesis on ASAP7 at 360 MHz, one run per unit, then the whole top
+SYNTH_UNITS := sk_regs sk_queue_mgr sk_bt_walker sk_kv_fetch sk_page_decoder sk_comp_decoder \
+	sk_qo_store sk_score_array sk_softmax sk_value_array sk_finalize sk_append_copy \
+	sk_fp32_add sk_fp32_mul sk_fp32_max sk_fp32_add_tree sk_bf16_mul sk_p16_mul \
+	sk_bf16_round sk_p16_round sk_exp2 sk_log2 sk_recip sk_fp8_to_bf16 sk_fp8_quant
+SYNTH_JOBS ?= 3
+SYNTH_TOP_PARAMS ?= LANES=128
+
+.PHONY: synth synth-units
+
+synth-units:
+	@mkdir -p $(BUILD)/synth
+	@rm -f $(BUILD)/synth/units.failed
+	@started=$$(date +%s); \
+	printf '%s\n' $(SYNTH_UNITS) | xargs -P $(SYNTH_JOBS) -I{} \
+	  sh -c 'syn/run.sh {} > $(BUILD)/synth/{}.log 2>&1 \
+	    && echo "synth-units: {} done" \
+	    || { echo "synth-units: {} FAILED, see $(BUILD)/synth/{}.log"; echo {} >> $(BUILD)/synth/units.failed; }'; \
+	echo "synth-units: finished in $$(( $$(date +%s) - started )) s"; \
+	summaries=""; \
+	for unit in $(SYNTH_UNITS); do \
+	  test -f $(BUILD)/synth/$$unit/summary.json && summaries="$$summaries $(BUILD)/synth/$$unit/summary.json"; \
+	done; \
+	test -n "$$summaries" && $(PYTHON) syn/summary.py table $$summaries | tee $(BUILD)/synth/units.txt; \
+	if [ -s $(BUILD)/synth/units.failed ]; then \
+	  echo "synth-units: runs that did not finish: $$(tr '\n' ' ' < $(BUILD)/synth/units.failed)"; \
+	  exit 1; \
+	fi
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	syn/run.sh sk_top $(SYNTH_TOP_PARAMS) | tee $(BUILD)/synth/top.txt
