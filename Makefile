@@ -99,7 +99,7 @@ elab:
 # Run test files in parallel, one file per worker, so unit builds are never shared
 test:
 	@mkdir -p $(BUILD)/test
-	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} \
+	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-8} \
 	  $(PYTHON) -m pytest -q dv --junitxml=$(BUILD)/test/junit.xml $(PYTEST_ARGS)
 
 mutants:

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the cases 10 to 14. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A covering test marked "not run yet" exists in the test plan but has not been run on the design.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the cases 10 to 14. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The results of every covering test are in the test run of ``make test``, and failing ones are listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -16,69 +16,69 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Decode on a growing sequence with 16-token pages: a walk for block 62 reads the line of blocks 56 to 63 and caches block 63 while it is still unallocated. When the host allocates block 63 later, the next job hits the cached invalid entry and fails. A reused sequence ID hits the old entries and reads freed pages.
      - high
      - A walk installs only valid entries, and a lookup answered by an invalid entry walks once more before the job fails. The host rules for changed or freed entries, moved tables and reused sequence IDs are in the specification (Host procedures).
-     - TEST_1
+     - Top tests ``test_append.growing_sequence`` and ``test_invalidation.sequence_reuse_and_table_move``; walker unit test ``rewalk_on_invalid`` and ``t6_walk_across_allocation``.
    * - 2
      - With one shared forward buffer, a job aborted or failed before its decoders reach its new row never releases it, so the other context waits forever. New rows outside ``[start, end)`` have the same effect, and ``start == end`` underflows the block walk.
      - high
      - A forward buffer per context, released when the job ends however it ends. New rows outside the range, or more than 16, are a bad descriptor. An empty range completes with every row masked and no fetch.
-     - TEST_2
+     - Top tests ``test_queue_control.failures_with_new_rows`` and ``abort_with_bursts_in_flight``, ``test_queues.bad_descriptors`` (new rows outside the range), ``test_ranges.empty_range``.
    * - 3
      - A hit read from the cache RAM at cycle t leaves at t+2 with the new epoch after an invalidation at t+1, so it is never counted. A walk whose last beat returned at t fills at t+1 after the clear and installs a stale entry.
      - high
      - The hit decision samples valid bits and epoch in one stage and counts the translation there. A walk is in flight until its fill is written, and an invalidation marks every unfilled walk stale.
-     - TEST_3
+     - Walker pipeline Murphi model (``make model``); walker unit tests ``inval_against_hit``, ``inval_against_fill`` and ``t3_lookup_meets_fill_write``.
    * - 4
      - Translations fetched ahead: counted from hand-over, an aborted job never uses them and the fence hangs. Counted from the first burst, a translation held 4,000 cycles (D=256, 64 rows, 64-token pages) is used after the fence completed. A fence that waits for held translations takes about 2,400 cycles, too slow for one migration per 1,024 cycles.
      - high
      - Translations are counted from hand-over and released at the last returned beat or write response, or at job end. At an epoch flip, held and unused old-epoch translations are released and requested again, so a fence waits only for issued bursts.
-     - TEST_4
+     - Fence message Murphi model (``make model``); top tests ``test_invalidation.migrations_with_held_translations`` and ``abort_during_fence``; fetch unit tests ``flip_between_planes`` and ``random_flips``.
    * - 5
      - Migrating a page that still receives appends: the copy reads rows 992 to 1003, a job then writes row 1004 through its old translation, the host rewrites the entry and invalidates, and the next job reads the new page without row 1004.
      - high
      - Host procedure: such a page is migrated only with that sequence's jobs held back until the invalidation completes. Copy and compress wait at dispatch for the append writes of every job dispatched before them.
-     - TEST_5
+     - Top tests ``test_migration.tail_page_migration`` and ``test_migration.migration_target``.
    * - 6
      - Rounding the exact FP64 output to BF16 alone exceeds a per-row relative L2 error of 2^-9 on about 1% of rows at D=128 and 5% at D=64, and a tie case reaches 2^-8.
      - high
      - The target is kept and measured as the requirements state it, with the worst row and the share of rows above it reported, and the miss is a known issue. P keeps 16 significant bits so the engine's own error stays small, and a second check bounds it against the FP64 result rounded to BF16.
-     - TEST_6
+     - Top test ``test_targets.accuracy_against_fp64`` (D = 64, 128, 256, Gaussian and outlier-channel data).
    * - 7
      - Short decode jobs (128 tokens, D=128, G=8): a context held until the record's write response leaves about 800 idle cycles between jobs, and a hazard keyed on the sequence alone serializes its KV heads.
      - medium
      - A context is freed once finalize has read O, m and l. The hazard is keyed on sequence, layer and KV head.
-     - TEST_7
+     - Top test ``test_targets.utilization_short_contexts`` (128-token contexts).
    * - 8
      - Softmax at D=64, G=8: a tile needs 128 p and 8 alpha exp2 (34 cycles on four units) while the single score tile buffer is held about 52 cycles, so the score array stalls about 20 cycles a tile.
      - medium
      - Double-buffered score tile and one extra exp2 unit for alpha.
-     - TEST_8
+     - Top test ``test_targets.utilization_head_dim_64``; arrays unit test ``throughput``.
    * - 9
      - Compressed decoder: the request decision, a 32-way prefix count, the word multiplexer, the insertion shift and the merge in one cycle take about 2.8 ns, and every plane start needs 96 words in two steps.
      - medium
      - Requests are decided a step ahead with the worst-case code length so the routing is registered, the Rice parameter uses sums from two steps back, and the word FIFO holds at least eight beats and fills across plane boundaries.
-     - TEST_9
+     - Codec unit test (back-to-back compressed planes, no bubble) and the decoder's synthesis timing (``make synth-units``); top tests ``test_compressed.compressed_decode`` and ``test_formats.compressed_decode``.
    * - 10
      - A job is aborted, or fails, while its append write to page 7 waits for its write response. Releasing every translation at abort lets the invalidation complete, the host gives page 7 to another sequence, and the delayed write then overwrites that sequence's new row.
      - high
      - On job end, failure or abort only translations with no issued transaction are released. The others stay counted until their last read beat or write response.
-     - TEST_10
+     - Top test ``test_queue_control.abort_with_held_append``; append unit test ``append_fence_flip``; fence message Murphi model.
    * - 11
      - After a block-table move, a running job still holding the old table address walks it after the invalidation completed, fetches the freed page and installs the old translation under the sequence's tag for later jobs.
      - high
      - Host procedure: a table move or a reuse of a sequence ID waits until every queued or running job with the old address or ID has completed, and only then invalidates. Entries changed in place can still be remapped while jobs run.
-     - TEST_11
+     - Top test ``test_invalidation.sequence_reuse_and_table_move`` follows the procedure. The engine cannot detect a violation, so no test shows the failure itself.
    * - 12
      - A copy placed behind an appending job starts while that job's new-row read is still outstanding, because it waited only for append writes already issued, and so copies the page without the new row.
      - high
      - A copy or compress command waits until every job dispatched before it has its append writes acknowledged, whether or not they were issued.
-     - TEST_12
+     - Top tests ``test_ordering.copy_after_slow_append`` and ``test_migration.copy_after_appending_job``.
    * - 13
      - A job's context is freed while its append write waits for backpressure. The next job on the same sequence, layer and KV head finds no matching context and reads the page before the row is written.
      - high
      - The hazard is checked against the job table, which keeps every appending job's sequence, layer and KV head until its last append write response, not against the contexts.
-     - TEST_13
+     - Top tests ``test_append.append_response_held_after_attention`` and ``test_ordering.hazard_with_held_append_data``.
    * - 14
      - A reset in mid-traffic leaves up to 512 read beats and a cut write burst owed by the interconnect. New reads reuse the IDs and take old beats as their data, and the interconnect takes the next write's data as the rest of the old burst.
      - high
      - The specification requires the attached AXI path to be reset together with the engine. To reset the engine alone, you clear CTRL.ENABLE, wait for STATUS.IDLE and then reset.
-     - TEST_14
+     - Top test ``test_memory.reset_in_mid_traffic`` (memory path reset with the engine) and ``test_ring_control.disable_lets_dispatched_jobs_finish``; STATUS.IDLE port tracking in the queue manager unit test ``idle_and_job_kill``.

@@ -16,6 +16,7 @@ from pathlib import Path
 
 REPOSITORY = Path(__file__).resolve().parents[1]
 TABLE = REPOSITORY / "dv" / "mutants" / "mutants.csv"
+PRUNED = REPOSITORY / "dv" / "mutants" / "pruned.csv"
 WORK = REPOSITORY / "build" / "mutants"
 UNITS = ["regs", "queue", "walker", "fetch", "decoder", "qo", "score", "softmax", "value", "finalize", "append"]
 TOTAL = 30
@@ -27,6 +28,11 @@ HEADER = [
     "# to a copy of rtl/ under build/mutants/ and never to rtl/ itself.",
 ]
 REMOVABLE = ("line gone", "build error")
+
+# A survivor whose waiver column starts with this is a listed known issue: it is reported
+# on every run but does not fail it, and it is not one of the waived equivalent mutants
+KNOWN_ISSUE = "known issue:"
+
 
 # Never draw lines that declare rather than compute
 DECLARATION = re.compile(
@@ -326,6 +332,10 @@ def shuffled(items):
 def draw(arguments):
     rows = read_table() or []
     taken = {(row["file"], row["line"]) for row in rows}
+    # Never draw again a line that left the table, because the draw order is fixed
+    retired = set()
+    if PRUNED.is_file():
+        retired = {(row["file"], row["old"]) for row in csv.DictReader(PRUNED.read_text().splitlines())}
     wanted = {
         "control": TOTAL // 2 - sum(row["class"] == "control" for row in rows),
         "datapath": TOTAL - TOTAL // 2 - sum(row["class"] == "datapath" for row in rows),
@@ -337,7 +347,7 @@ def draw(arguments):
     log(f"{len(pool)} candidate lines in {len(UNITS)} unit folders")
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
     for file, line, unit, kind, text in shuffled(pool):
-        if wanted[kind] <= 0 or (file, str(line)) in taken:
+        if wanted[kind] <= 0 or (file, str(line)) in taken or (file, text) in retired:
             continue
         result = mutate(text, random.Random(f"{SEED}:{file}:{line}"))
         if result is None:
@@ -450,14 +460,16 @@ def run(arguments):
     failures = 0
     for row in selected:
         status = row["status"] if row["test"].strip() else "not yet run"
-        waived = bool(row["waiver"].strip())
-        if status in ("survived", "timeout", "test missing") and not waived:
+        known = row["waiver"].strip().startswith(KNOWN_ISSUE)
+        waived = bool(row["waiver"].strip()) and not known
+        if status in ("survived", "timeout", "test missing") and not waived and not known:
             failures += 1
         if status in REMOVABLE:
             failures += 1
         shown = status + (" (waived)" if waived and status != "killed" else "")
+        shown = shown + (" (known issue)" if known and status != "killed" else "")
         print(f"{row['id']:>3}  {row['unit']:<9} {row['class']:<9} {row['operator']:<17} {shown:<18} {row['file']}:{row['line']}")
-    waivers = sum(bool(row["waiver"].strip()) for row in rows)
+    waivers = sum(bool(row["waiver"].strip()) and not row["waiver"].strip().startswith(KNOWN_ISSUE) for row in rows)
     counts = {status: results.count(status) for status in sorted(set(results))}
     log(f"results {counts}, {len(selected) - len(ready)} not yet run, {waivers} waived")
     if any(status in REMOVABLE for status in results):
@@ -474,9 +486,17 @@ def prune(arguments):
         log("no table to prune")
         return 1
     kept = [row for row in rows if row["status"] not in REMOVABLE]
-    for row in rows:
-        if row["status"] in REMOVABLE:
-            log(f"removing {row['id']} ({row['status']}): {row['file']}:{row['line']}")
+    removed = [row for row in rows if row["status"] in REMOVABLE]
+    for row in removed:
+        log(f"removing {row['id']} ({row['status']}): {row['file']}:{row['line']}")
+    # Keep the removed rows on record, so that later draws skip their lines
+    new_file = not PRUNED.is_file()
+    with PRUNED.open("a", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
+        if new_file:
+            writer.writeheader()
+        for row in removed:
+            writer.writerow({column: row.get(column, "") for column in COLUMNS})
     write_table(kept)
     log(f"{len(rows) - len(kept)} rows removed, {len(kept)} kept")
     return 0

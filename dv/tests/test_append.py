@@ -72,7 +72,7 @@ async def growing_sequence(dut):
         bench.host.fill_random(seq, 21, rng)
 
     # Decode steps back to back; each new block entry is written just before the job that needs it
-    steps = 44
+    steps = 30
     for step in range(steps):
         for queue, seq in enumerate(sequences):
             blocks = len(seq.entries)

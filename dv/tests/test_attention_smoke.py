@@ -6,10 +6,10 @@ import pytest
 from cocotb.triggers import RisingEdge
 from ref_fp64 import TARGET_LSE_ERROR, AttentionResult, accuracy, attention, bf16_to_f64
 
+from sk_tb.bench import Bench
 from sk_tb.env import TopEnv
-from sk_tb.host import Host, SlotConfig, Status, f32_bits, to_bf16_bits
+from sk_tb.host import SlotConfig, Status, f32_bits, to_bf16_bits
 from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
-from sk_tb.scoreboard import Scoreboard
 
 # The engine's own error stays far below one BF16 unit in the last place, so its
 # output is at most one unit (2^-7 relative) from the rounded FP64 result.
@@ -57,15 +57,15 @@ async def decode_and_masked_rows(dut):
     env = await TopEnv(dut).start()
     rng = np.random.default_rng(env.seed)
     head_dim = min(128, plusarg_int("sk_max_head_dim", 256))
-    host = Host(env)
-    await host.setup()
+    bench = Bench(env)
+    host = bench.host
+    await bench.setup()
     irq_monitor = IrqMonitor(env)
-    scoreboard = Scoreboard()
 
     plain = SlotConfig(head_dim=head_dim, group=8, page=16)
     causal = SlotConfig(head_dim=head_dim, group=4, page=16, causal=True)
-    await host.program_slot(0, plain)
-    await host.program_slot(1, causal)
+    await bench.program_slot(0, plain)
+    await bench.program_slot(1, causal)
     seq = host.new_sequence(sequence=5, config=plain)
     host.fill_random(seq, 100, rng)
 
@@ -73,10 +73,9 @@ async def decode_and_masked_rows(dut):
     q = to_bf16_bits(rng.standard_normal((8, head_dim)))
     decode = host.attention_job(seq, 0, q, start=0, end=100, qpos0=99)
     decode_ref = attention(bf16_to_f64(q), seq.k_values(), seq.v_values(), plain.natural_scale, 0, 100, 99, group=8)
-    scoreboard.expect(decode.tag, queue=0, check=lambda record: [] if record.masked_rows == 0 else [f"masked_rows 0x{record.masked_rows:x}"])
-    index = await host.submit(0, decode)
-    env.log.info("decode job tag %d at ring 0 index %d", decode.tag, index)
-    scoreboard.observe_all(await host.wait_records(1))
+    job = await bench.submit(0, decode, label="decode over a partly filled final page")
+    await bench.wait()
+    assert job.record.masked_rows == 0, f"masked_rows 0x{job.record.masked_rows:x}"
 
     out, lse = host.job_outputs(decode, 8, head_dim)
     report = accuracy(bf16_to_f64(out), lse, decode_ref)
@@ -91,9 +90,9 @@ async def decode_and_masked_rows(dut):
     masked = host.attention_job(seq, 1, q, start=50, end=100, qpos0=49)
     masked_ref = attention(bf16_to_f64(q), seq.k_values(), seq.v_values(), causal.natural_scale, 50, 100, 49, group=4, causal=True)
     assert masked_ref.masked_bits == 0x0F
-    scoreboard.expect(masked.tag, queue=1, check=lambda record: [] if record.masked_rows == 0x0F else [f"masked_rows 0x{record.masked_rows:x}"])
-    await host.submit(1, masked)
-    scoreboard.observe_all(await host.wait_records(1))
+    job = await bench.submit(1, masked, label="causal job with masked rows")
+    await bench.wait()
+    assert job.record.masked_rows == 0x0F, f"masked_rows 0x{job.record.masked_rows:x}"
     out, lse = host.job_outputs(masked, 8, head_dim)
     assert not out[:4].any(), "masked rows hold non-zero outputs"
     assert all(f32_bits(value) == LSE_MINUS_INFINITY for value in lse[:4]), "masked rows without LSE minus infinity"
@@ -103,7 +102,7 @@ async def decode_and_masked_rows(dut):
         env.log.info("%s", line)
     assert report.worst_engine_error <= ENGINE_BOUND
 
-    scoreboard.check()
+    bench.check()
     assert all(record.status == Status.SUCCESS for record in host.records)
     await env.finish()
 

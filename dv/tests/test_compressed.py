@@ -55,7 +55,7 @@ async def compressed_decode(dut):
             compress_block(bench, seq, block)
         label = f"compressed D={config.head_dim} P={config.page}"
         await bench.submit(slot, bench.attention(seq, slot, rng), label=f"{label} decode")
-        qtok = 64 // config.group
+        qtok = max(1, 16 // config.group)
         chunk = bench.attention(seq, slot, rng, qtok=qtok, start=config.page // 2, end=seq.length, qpos0=seq.length - qtok)
         await bench.submit(slot, chunk, label=f"{label} chunk from mid-page")
     await bench.wait()

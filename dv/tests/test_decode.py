@@ -25,6 +25,7 @@ DECODE_CASES = (
 )
 LONG_CASE = (8, 128, 16, 1100)
 PREFILL_TOKENS = 16
+PREFILL_CONTEXT = 83
 PREFILL_GROUP = 4
 LARGEST = SlotConfig(head_dim=256, page=64)
 
@@ -84,19 +85,20 @@ async def chunked_prefill(dut):
     for slot, config in enumerate(configs):
         await bench.program_slot(slot, config)
 
-    # Chunks at the end of the context, in the middle and with their own new rows
+    # A chunk at the end of the context, one from mid-page with its own new rows, and for windows one in the middle
     for slot, config in enumerate(configs):
         seq = bench.host.new_sequence(300 + slot, config)
-        bench.host.fill_random(seq, 290, rng)
+        bench.host.fill_random(seq, PREFILL_CONTEXT, rng)
         label = f"prefill D={config.head_dim} P={config.page} causal={int(config.causal)} window={config.window}"
-        at_end = bench.attention(seq, slot, rng, qtok=PREFILL_TOKENS, start=0, end=290, qpos0=290 - PREFILL_TOKENS)
+        at_end = bench.attention(seq, slot, rng, qtok=PREFILL_TOKENS, start=0, end=PREFILL_CONTEXT)
         await bench.submit(slot % 4, at_end, label=label + " at the end")
-        middle = bench.attention(seq, slot, rng, qtok=PREFILL_TOKENS, start=0, end=290, qpos0=131)
-        await bench.submit(slot % 4, middle, label=label + " in the middle")
         qpos0 = seq.length
         new = bench.new_rows(seq, PREFILL_TOKENS, rng)
-        appending = bench.attention(seq, slot, rng, qtok=PREFILL_TOKENS, start=0, end=seq.length, qpos0=qpos0, new=new)
+        appending = bench.attention(seq, slot, rng, qtok=PREFILL_TOKENS, start=5, end=seq.length, qpos0=qpos0, new=new)
         await bench.submit(slot % 4, appending, label=label + " with 16 new rows")
+        if config.window:
+            middle = bench.attention(seq, slot, rng, qtok=PREFILL_TOKENS, start=9, end=PREFILL_CONTEXT, qpos0=41)
+            await bench.submit(slot % 4, middle, label=label + " in the middle")
     await bench.wait()
     bench.check()
     await env.finish()

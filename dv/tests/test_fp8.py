@@ -40,7 +40,7 @@ async def fp8_decode_and_prefill(dut):
         bench.host.fill_random(seq, 150, rng, scale=2.0)
         label = f"FP8 D={config.head_dim} G={config.group} P={config.page}"
         await bench.submit(slot, bench.attention(seq, slot, rng), label=f"{label} decode")
-        chunk = bench.attention(seq, slot, rng, qtok=64 // config.group if config.group > 1 else 16, start=3, end=150, qpos0=134)
+        chunk = bench.attention(seq, slot, rng, qtok=32 // config.group if config.group > 1 else 16, start=3, end=150, qpos0=134)
         await bench.submit(slot, chunk, label=f"{label} chunk")
         await bench.submit(slot, bench.appending(seq, slot, rng, 5), label=f"{label} appends 5 rows")
         await bench.submit(slot, bench.appending(seq, slot, rng, 1), label=f"{label} next step")

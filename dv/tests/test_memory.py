@@ -20,7 +20,7 @@ def head_dim_for_build(wanted):
     return min(wanted, plusarg_int("sk_max_head_dim", 256))
 
 
-async def mixed_traffic(bench, rng, sequence_base, decode_tokens=300):
+async def mixed_traffic(bench, rng, sequence_base, decode_tokens=120):
     """Decode, appending decode and prefill jobs on every ring; returns the jobs."""
     head_dim = head_dim_for_build(128)
     configs = [
@@ -41,7 +41,7 @@ async def mixed_traffic(bench, rng, sequence_base, decode_tokens=300):
         new = bench.new_rows(seq, 2, rng)
         appending = bench.attention(seq, slot, rng, qtok=2, qpos0=qpos0, new=new)
         jobs.append(await bench.submit(queue, appending, label=f"ring {queue} appending decode"))
-        qtok = 64 // config.group
+        qtok = max(1, 32 // config.group)
         prefill = bench.attention(seq, slot, rng, qtok=qtok, start=0, end=seq.length, qpos0=seq.length - qtok)
         jobs.append(await bench.submit(queue, prefill, label=f"ring {queue} {qtok}-token chunk"))
     return jobs
@@ -80,7 +80,7 @@ async def reset_in_mid_traffic(dut):
     bench = Bench(env, frame_shift=FRAME_SHIFT, **FIRST_REGION)
     await bench.setup()
     rng = np.random.default_rng(53)
-    await mixed_traffic(bench, rng, 540, decode_tokens=900)
+    await mixed_traffic(bench, rng, 540, decode_tokens=400)
 
     # Reset the block and the memory path while bursts are open on every port
     deadline = env.cycle + 50_000

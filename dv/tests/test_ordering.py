@@ -54,7 +54,6 @@ async def copy_after_slow_append(dut):
     copy_job = await bench.submit(1, copy, label=f"copy of frame {source} to frame {target}")
     assert slow.done_cycle is None, "the new-row read finished before the copy was placed"
     await bench.wait()
-    bench.check()
 
     # The copy read the page only after the appended rows were acknowledged
     copy_reads = bench.reads_of(bench.host.pages.frame_address(source), 1 << bench.host.pages.frame_shift, ids={COPY_READ_ID})
@@ -65,6 +64,7 @@ async def copy_after_slow_append(dut):
     last_append = max(txn.done_cycle for txn in appends)
     bench.log.info("first copy read at cycle %d, last append B at cycle %d", first_copy, last_append)
     assert first_copy > last_append, f"copy read at cycle {first_copy} before the append B at cycle {last_append}"
+    bench.check()
     bench.log.info("%s and %s match the model, the copy holds the appended rows", appending.label, copy_job.label)
     await env.finish()
 

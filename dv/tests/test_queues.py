@@ -27,6 +27,7 @@ from sk_tb.host import (
 from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
 
 JOB_TABLE_ENTRIES = 8
+SPARE_RECORD = bytes([0xEE]) * 32
 WEIGHTS = (1, 2, 3, 4)
 
 
@@ -138,7 +139,7 @@ async def stale_slot_generation(dut):
     await env.finish()
 
 
-def bad_cases(bench, seq, slot, rng, reserved_slots, max_head_dim):
+def bad_cases(bench, seq, slot, rng, reserved_slots):
     """(label, descriptor) pairs that each break one Validation rule."""
     config = bench.host.slots[slot]
     base = bench.attention(seq, slot, rng, qtok=2, start=0, end=seq.length, qpos0=seq.length - 2)
@@ -192,7 +193,7 @@ async def bad_descriptors(dut):
         await bench.program_slot(5, SlotConfig(head_dim=2 * max_head_dim, group=8, page=16))
         reserved.append((5, f"head dimension {2 * max_head_dim} above MAX_HEAD_DIM {max_head_dim}"))
 
-    for number, (label, descriptor) in enumerate(bad_cases(bench, seq, 0, rng, reserved, max_head_dim)):
+    for number, (label, descriptor) in enumerate(bad_cases(bench, seq, 0, rng, reserved)):
         job = await bench.submit(number % 4, descriptor, label=label)
         wanted = Status.STALE_SLOT if label.startswith("stale") else Status.BAD_DESCRIPTOR
         bench.expect_status(job, wanted)
@@ -224,6 +225,7 @@ async def completion_ring_full(dut):
     bench.host.fill_random(seq, 48, rng)
     capacity = bench.host.cring_size - 1
     count = capacity + JOB_TABLE_ENTRIES + 3
+    bench.memory.write(bench.host.cring_base + 32 * capacity, SPARE_RECORD)
 
     # Submit more jobs than the ring and the job table hold, without reading any record
     jobs = []
@@ -243,8 +245,8 @@ async def completion_ring_full(dut):
     bench.log.info("ring full: CRING_TAIL %d, %d record writes, %d jobs started", tail, len(records), len(q_reads))
     assert tail == capacity, f"CRING_TAIL {tail} with CRING_HEAD 0 and {capacity} free entries"
     assert len(records) == capacity, f"{len(records)} record writes into a ring of {capacity} free entries"
-    addresses = sorted(txn.addr for txn in records)
-    assert addresses == [bench.host.cring_base + 32 * index for index in range(capacity)], f"record addresses {addresses}"
+    spare = bench.memory.read(bench.host.cring_base + 32 * capacity, 32)
+    assert spare == SPARE_RECORD, f"the slot behind CRING_HEAD was overwritten: {spare.hex()}"
     assert len(q_reads) <= capacity + JOB_TABLE_ENTRIES, f"{len(q_reads)} jobs started with the completion ring full"
 
     # Free the ring; every record then arrives exactly once

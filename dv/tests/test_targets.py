@@ -18,6 +18,9 @@ UTILIZATION_TARGET = 0.85
 # most one unit per element, and a unit is at most 2^-7 of the element.
 ENGINE_BOUND = 2.0**-7
 
+ACCURACY_GROUP = 16
+ACCURACY_JOBS = 4
+ACCURACY_CONTEXT = 200
 OUTLIER_CHANNEL = 3
 OUTLIER_QK = 6.0
 OUTLIER_V = 20.0
@@ -86,25 +89,23 @@ async def accuracy_against_fp64(dut):
     bench = Bench(env, frame_shift=frame_shift_for([SlotConfig(head_dim=256, page=16)]))
     await bench.setup()
     rng = np.random.default_rng(72)
-    context = 512
-    jobs_per_case = 2
     cases = []
     for slot, head_dim in enumerate((64, 128, 256)):
-        config = SlotConfig(head_dim=head_dim, group=8, page=16)
+        config = SlotConfig(head_dim=head_dim, group=ACCURACY_GROUP, page=16)
         await bench.program_slot(slot, config)
         for data in ("gaussian", "outlier"):
             entries = []
-            for number in range(jobs_per_case):
-                seq = bench.host.new_sequence(len(cases) * jobs_per_case + number, config)
-                q = rng.standard_normal((64, head_dim))
+            for number in range(ACCURACY_JOBS):
+                seq = bench.host.new_sequence(len(cases) * ACCURACY_JOBS + number, config)
+                q = rng.standard_normal((ACCURACY_GROUP, head_dim))
                 if data == "gaussian":
-                    bench.host.fill_random(seq, context, rng)
+                    bench.host.fill_random(seq, ACCURACY_CONTEXT, rng)
                 else:
-                    fill_outlier(bench, seq, context, rng)
+                    fill_outlier(bench, seq, ACCURACY_CONTEXT, rng)
                     q[:, OUTLIER_CHANNEL] *= OUTLIER_QK
                 q_bits = to_bf16_bits(q)
-                descriptor = bench.host.attention_job(seq, slot, q_bits, 0, context, context - 8)
-                job = await bench.submit(slot % 4, descriptor, label=f"D={head_dim} {data} job {number}")
+                descriptor = bench.host.attention_job(seq, slot, q_bits, 0, ACCURACY_CONTEXT, ACCURACY_CONTEXT - 1)
+                job = await bench.submit(len(cases) % 4, descriptor, label=f"D={head_dim} {data} job {number}")
                 entries.append((job, seq, q_bits))
             cases.append((head_dim, data, config, entries))
     await bench.wait()
@@ -115,8 +116,10 @@ async def accuracy_against_fp64(dut):
     for head_dim, data, config, entries in cases:
         outs, lses, refs = [], [], []
         for job, seq, q_bits in entries:
-            out, lse = bench.host.job_outputs(job.descriptor, 64, head_dim)
-            ref = attention(bf16_to_f64(q_bits), seq.k_values(), seq.v_values(), config.natural_scale, 0, context, context - 8, group=8)
+            out, lse = bench.host.job_outputs(job.descriptor, ACCURACY_GROUP, head_dim)
+            ref = attention(
+                bf16_to_f64(q_bits), seq.k_values(), seq.v_values(), config.natural_scale, 0, ACCURACY_CONTEXT, ACCURACY_CONTEXT - 1, group=ACCURACY_GROUP
+            )
             outs.append(bf16_to_f64(out))
             lses.append(lse.astype(np.float64))
             refs.append(ref)

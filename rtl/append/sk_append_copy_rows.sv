@@ -238,6 +238,8 @@ module sk_append_copy_rows
   logic                           aw_offer;
   logic                           aw_next_slot;
   logic                           aw_slot;
+  logic                           aw_take_index;
+  logic                           aw_ends_slot;
 
   // Translate the pages
   // Slot 0 holds the page of qpos0 and slot 1 the next page when the rows straddle.
@@ -250,7 +252,14 @@ module sk_append_copy_rows
   logic [            EPOCH_W-1:0] slot_epoch       [Slots];
   logic [             PAGE_W-1:0] slot_page        [Slots];
   logic [             ADDR_W-1:0] frame_base       [Slots];
-  logic [    BurstCountWidth-1:0] slot_writes      [Slots];
+  logic [    BurstCountWidth-1:0] slot_writes      [Slots] [2];
+  logic [              Slots-1:0] take;
+  logic [              Slots-1:0] offered_all;
+  logic [              Slots-1:0] split;
+  logic [              Slots-1:0] aside;
+  logic [            EPOCH_W-1:0] aside_epoch      [Slots];
+  logic [              Slots-1:0] aside_want;
+  logic                           release_aside;
   logic                           xlat_take;
   logic                           xlat_slot_in;
   // Responses arrive only for tracked requests, which the checker asserts.
@@ -322,16 +331,30 @@ module sk_append_copy_rows
     logic response_here;
     logic offer_here;
     logic release_here;
+    logic aside_release_here;
+    logic offer_pending;
+    logic aside_offer_pending;
 
     assign response_here = xlat.rsp_valid && xlat_slot == 1'(s);
     assign offer_here = (!xlat.req_valid || xlat_take) && request_any && request_slot == 1'(s);
-    assign release_here = release_now && release_slot == 1'(s);
+    assign release_here = release_now && !release_aside && release_slot == 1'(s);
+    assign aside_release_here = release_now && release_aside && release_slot == 1'(s);
     assign stale[s] = held[s] && !issued[s] && slot_epoch[s] != xlat.epoch;
+    assign offer_pending = wr_append.aw_valid && aw_slot == 1'(s) && aw_take_index == take[s];
+    assign aside_offer_pending = wr_append.aw_valid && aw_slot == 1'(s) && aw_take_index != take[s];
+
+    // Set old translations aside at the flip
+    // A used translation whose page still has bursts to offer issues nothing after the flip. Its
+    // writes keep their take index, so their responses release only that translation, while the
+    // slot looks the page up again for the remaining bursts.
+    assign split[s] = held[s] && frame_ready[s] && issued[s] && !offered_all[s] && !aside[s] &&
+        !stop && slot_epoch[s] != xlat.epoch;
 
     // Release after the last write response, or unused when stale or stopped
     assign release_want[s] = held[s] && !frame_pending[s] &&
-        ((issued[s] && done_issuing[s] && slot_writes[s] == '0 &&
-          !(wr_append.aw_valid && aw_slot == 1'(s))) || (!issued[s] && (stop || stale[s])));
+        ((issued[s] && done_issuing[s] && slot_writes[s][take[s]] == '0 && !offer_pending) ||
+         (!issued[s] && (stop || stale[s])));
+    assign aside_want[s] = aside[s] && slot_writes[s][!take[s]] == '0 && !aside_offer_pending;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -349,7 +372,7 @@ module sk_append_copy_rows
       end else begin
         if (offer_here) begin
           need_request[s] <= 1'b0;
-        end else if (release_here && stale[s] && !stop) begin
+        end else if ((release_here && stale[s] && !stop) || split[s]) begin
           need_request[s] <= 1'b1;
         end else if (stop) begin
           need_request[s] <= 1'b0;
@@ -357,18 +380,45 @@ module sk_append_copy_rows
         if (response_here && entry_usable) begin
           held[s] <= 1'b1;
           frame_pending[s] <= 1'b1;
-        end else if (release_here) begin
+        end else if (release_here || split[s]) begin
           held[s] <= 1'b0;
         end
         if (frame_pending[s]) begin
           frame_pending[s] <= 1'b0;
           frame_ready[s]   <= 1'b1;
-        end else if (release_here) begin
+        end else if (release_here || split[s]) begin
           frame_ready[s] <= 1'b0;
         end
         if (aw_offer && aw_next_slot == 1'(s)) begin
           issued[s] <= 1'b1;
+        end else if (split[s]) begin
+          issued[s] <= 1'b0;
         end
+      end
+    end
+
+    // Track set-aside translations
+    always_ff @(posedge clk) begin
+      if (!rst_n || job_state == JOB_SETUP) begin
+        take[s] <= 1'b0;
+        aside[s] <= 1'b0;
+        offered_all[s] <= 1'b0;
+      end else begin
+        if (split[s]) begin
+          take[s]  <= !take[s];
+          aside[s] <= 1'b1;
+        end else if (aside_release_here) begin
+          aside[s] <= 1'b0;
+        end
+        if (aw_offer && aw_next_slot == 1'(s) && aw_ends_slot) begin
+          offered_all[s] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (split[s]) begin
+        aside_epoch[s] <= slot_epoch[s];
       end
     end
 
@@ -383,9 +433,10 @@ module sk_append_copy_rows
     end
   end
 
-  // Release one per cycle, slot 0 first
-  assign release_now  = |release_want && !xlat.release_valid;
-  assign release_slot = !release_want[0];
+  // Release one per cycle, set-aside translations first, slot 0 first
+  assign release_aside = |aside_want;
+  assign release_now   = (|release_want || release_aside) && !xlat.release_valid;
+  assign release_slot  = release_aside ? !aside_want[0] : !release_want[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -397,7 +448,7 @@ module sk_append_copy_rows
 
   always_ff @(posedge clk) begin
     if (release_now) begin
-      xlat.release_epoch <= slot_epoch[release_slot];
+      xlat.release_epoch <= release_aside ? aside_epoch[release_slot] : slot_epoch[release_slot];
     end
   end
 
@@ -428,6 +479,7 @@ module sk_append_copy_rows
   logic         [  BurstCountWidth-1:0] bursts_open;
   logic                                 slot_usable;
   logic                                 segment_start;
+  logic                                 segment_open;
 
   assign segment_slot = segment[1];
   assign segment_plane = segment[0];
@@ -442,7 +494,7 @@ module sk_append_copy_rows
   assign segment_start = write_state == WRITE_SETUP && held[segment_slot] &&
       frame_ready[segment_slot];
   assign slot_usable = held[segment_slot] && frame_ready[segment_slot] &&
-      (issued[segment_slot] || slot_epoch[segment_slot] == xlat.epoch);
+      slot_epoch[segment_slot] == xlat.epoch;
   assign to_boundary = BEATS_W'(PageBeats) - BEATS_W'(segment_addr[11:LINE_SHIFT]);
   assign burst_beats = (segment_left < SegmentBeatsWidth'(to_boundary)) ?
       BEATS_W'(segment_left) : to_boundary;
@@ -486,9 +538,23 @@ module sk_append_copy_rows
   end
 
   // Step the segment address
+  // A segment cut by the flip resumes in the new frame after the beats already offered.
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_state == JOB_SETUP) begin
+      segment_open <= 1'b0;
+    end else if (segment_start) begin
+      segment_open <= 1'b1;
+    end else if (aw_offer && segment_left == SegmentBeatsWidth'(burst_beats)) begin
+      segment_open <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (job_state == JOB_SETUP) begin
       segment <= '0;
+    end else if (segment_start && segment_open) begin
+      segment_addr <= frame_base[segment_slot] + segment_offset +
+          ADDR_W'({segment_beat, LINE_SHIFT'(0)});
     end else if (segment_start) begin
       segment_addr <= frame_base[segment_slot] + segment_offset;
       segment_left <= SegmentBeatsWidth'(segment_rows) << beat_shift;
@@ -512,7 +578,6 @@ module sk_append_copy_rows
   } burst_t;
 
   burst_t aw_burst;
-  logic   aw_ends_slot;
 
   assign aw_ends_slot = segment_left == SegmentBeatsWidth'(burst_beats) && segment_plane;
 
@@ -531,6 +596,7 @@ module sk_append_copy_rows
       wr_append.aw_addr <= segment_addr;
       wr_append.aw_beats <= burst_beats;
       aw_slot <= segment_slot;
+      aw_take_index <= take[segment_slot];
       aw_last_of_slot <= aw_ends_slot;
       aw_burst.plane <= segment_plane;
       aw_burst.row <= segment_row + TILE_TOKEN_W'(segment_beat >> beat_shift);
@@ -550,8 +616,9 @@ module sk_append_copy_rows
     end
   end
 
-  // Count write responses in order
+  // Count write responses in order, per slot and take
   logic                       b_slot;
+  logic                       b_take_index;
   // Offers wait for an open burst below the depth, so the tracker never fills. Write
   // responses arrive only for tracked bursts, which the checker asserts.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -561,17 +628,17 @@ module sk_append_copy_rows
   /* verilator lint_on UNUSEDSIGNAL */
 
   sk_fifo #(
-      .WIDTH(1),
+      .WIDTH(2),
       .DEPTH(BurstDepth)
   ) u_b_track (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (aw_take),
       .in_ready (b_in_ready),
-      .in_data  (aw_slot),
+      .in_data  ({aw_slot, aw_take_index}),
       .out_valid(b_track_valid),
       .out_ready(wr_append.b_valid),
-      .out_data (b_slot),
+      .out_data ({b_slot, b_take_index}),
       .count    (b_count)
   );
 
@@ -584,12 +651,20 @@ module sk_append_copy_rows
   end
 
   for (genvar s = 0; s < Slots; s++) begin : g_writes
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        slot_writes[s] <= '0;
-      end else begin
-        slot_writes[s] <= slot_writes[s] + BurstCountWidth'(aw_take && aw_slot == 1'(s)) -
-            BurstCountWidth'(wr_append.b_valid && b_slot == 1'(s));
+    for (genvar t = 0; t < 2; t++) begin : g_take
+      logic write_taken;
+      logic write_answered;
+
+      assign write_taken = aw_take && aw_slot == 1'(s) && aw_take_index == 1'(t);
+      assign write_answered = wr_append.b_valid && b_slot == 1'(s) && b_take_index == 1'(t);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          slot_writes[s][t] <= '0;
+        end else begin
+          slot_writes[s][t] <= slot_writes[s][t] + BurstCountWidth'(write_taken) -
+              BurstCountWidth'(write_answered);
+        end
       end
     end
   end
@@ -659,7 +734,7 @@ module sk_append_copy_rows
 
   // Wait until everything has returned
   assign finished = job_state == JOB_RUN && write_state == WRITE_END && reads_idle &&
-      !xlat.req_valid && xlat_count == '0 && held == '0 && !wr_append.aw_valid &&
+      !xlat.req_valid && xlat_count == '0 && held == '0 && aside == '0 && !wr_append.aw_valid &&
       bursts_open == '0 && w_idle && !xlat.release_valid;
 
   always_ff @(posedge clk) begin

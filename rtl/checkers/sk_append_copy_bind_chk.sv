@@ -24,6 +24,20 @@ bind sk_append_copy_wdata sk_append_copy_wdata_chk #(
     .data_count    (data_count)
 );
 
+bind sk_append_copy_rows sk_append_copy_rows_chk #(
+    .COUNT_WIDTH(BurstCountWidth)
+) u_rows_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .aw_offer   (aw_offer),
+    .offer_epoch(slot_epoch[segment_slot]),
+    .epoch      (xlat.epoch),
+    .split      (split),
+    .aside      (aside),
+    .b_valid    (wr_append.b_valid),
+    .b_writes   (slot_writes[b_slot][b_take_index])
+);
+
 bind sk_append_copy_read sk_append_copy_read_chk #(
     .BUFFER_DEPTH(BufferDepth)
 ) u_read_chk (

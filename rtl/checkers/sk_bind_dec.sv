@@ -27,11 +27,15 @@ bind sk_page_decoder sk_page_decoder_chk #(
     .out_push     (s2_valid),
     .out_in_ready (out_in_ready),
     .range_phase  (range_phase),
-    .head_valid   (head_valid),
-    .head_job_end (head.job_end),
+    .head_valid   (src_valid),
+    .head_job_end (src_job_end),
     .killed       (killed),
-    .format_error (format_error),
-    .error_ctx    (cur_ctx)
+    .format_error (refuse_valid),
+    .error_ctx    (refuse_ctx),
+    .step_valid   (step_valid),
+    .plane_valid  (plane_valid),
+    .plane_start  (comp_start),
+    .plane_room   (plane_in_ready)
 );
 
 bind sk_qo_store sk_qo_store_chk #(

@@ -7,6 +7,7 @@ sk_append_copy_wdata_chk.sv
 sk_append_copy_read_chk.sv
 sk_append_copy_write_chk.sv
 sk_append_copy_copy_chk.sv
+sk_append_copy_rows_chk.sv
 sk_append_copy_bind_chk.sv
 sk_comp_decoder_chk.sv
 sk_comp_word_fifo_chk.sv

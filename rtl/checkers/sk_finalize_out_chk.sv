@@ -93,4 +93,24 @@ module sk_finalize_out_chk
   assert property (retire && retire_last |-> event_valid)
   else $error("last response without a queued event");
 
+  // Count data beats owed to accepted addresses
+  // Bursts of a job killed after its hand-off are dropped whole, so no beat may go out without
+  // an accepted address.
+  localparam int OwedWidth = 12;
+
+  logic [OwedWidth-1:0] w_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_owed <= '0;
+    end else begin
+      w_owed <= w_owed + (aw_valid && aw_ready ? OwedWidth'(aw_beats) : '0) -
+          OwedWidth'(w_valid && w_ready);
+    end
+  end
+
+  assert_w_owed :
+  assert property (w_valid && w_ready |-> w_owed != '0)
+  else $error("output data beat without an accepted address");
+
 endmodule

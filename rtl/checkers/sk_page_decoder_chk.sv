@@ -33,7 +33,11 @@ module sk_page_decoder_chk
     input logic                        head_job_end,
     input logic                        killed,
     input logic                        format_error,
-    input logic         [   CTX_W-1:0] error_ctx
+    input logic         [   CTX_W-1:0] error_ctx,
+    input logic                        step_valid,
+    input logic                        plane_valid,
+    input logic                        plane_start,
+    input logic                        plane_room
 );
 
   default clocking @(posedge clk);
@@ -76,6 +80,15 @@ module sk_page_decoder_chk
   assert_out_space :
   assert property (out_push |-> out_in_ready)
   else $error("output FIFO push without space");
+
+  // Check the compressed path
+  assert_plane_space :
+  assert property (plane_start |-> plane_room)
+  else $error("compressed plane start without space");
+
+  assert_step_plane :
+  assert property (step_valid |-> plane_valid)
+  else $error("decoded step without an open plane");
 
   // Check forward reads
   assert_fwd_ready :
@@ -153,7 +166,8 @@ module sk_page_decoder_chk
     case (beat_plane.format)
       FMT_BF16: expect_beats = plane_tokens * 13'(slices_per_token(beat_head_dim));
       FMT_FP8:  expect_beats = plane_tokens * 13'(slices_per_token(beat_head_dim)) >> 1;
-      default:  expect_beats = 13'(beat_plane.lines);
+      // A compressed plane is read whole, and for one line when its length is zero
+      default:  expect_beats = (beat_plane.lines == '0) ? 13'd1 : 13'(beat_plane.lines);
     endcase
   end
 

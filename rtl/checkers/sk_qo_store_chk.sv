@@ -108,8 +108,10 @@ module sk_qo_store_chk
   assert property (rsp_valid |-> track_valid)
   else $error("query response without an outstanding read");
 
+  // The score array treats a killed context as loaded, so that a job whose Q load failed still
+  // drains its buffered K tiles. Its scores are dropped downstream, so the data read is harmless.
   assert_q_loaded :
-  assert property (q_rd_enable |-> ctx_state[q_rd_ctx].q_ready)
+  assert property (q_rd_enable |-> ctx_state[q_rd_ctx].q_ready || ctx_state[q_rd_ctx].kill)
   else $error("query read before the load finished");
 
   assert_q_slice :

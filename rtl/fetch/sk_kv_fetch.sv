@@ -110,6 +110,7 @@ module sk_kv_fetch
   logic                                 control_rsp_last;
   logic                                 control_rsp_error;
   logic                                 copy_rsp_valid;
+  logic           [          PORTS-1:0] port_idle;
 
   sk_kv_fetch_jobs u_jobs (
       .clk             (clk),
@@ -350,7 +351,8 @@ module sk_kv_fetch
       .r_data      (r_data[0]),
       .r_error     (r_error[0]),
       .r_last      (r_last[0]),
-      .read_beat   (stat.read_beat[0])
+      .read_beat   (stat.read_beat[0]),
+      .idle        (port_idle[0])
   );
 
   sk_kv_fetch_port #(
@@ -374,7 +376,17 @@ module sk_kv_fetch
       .r_data      (r_data[1]),
       .r_error     (r_error[1]),
       .r_last      (r_last[1]),
-      .read_beat   (stat.read_beat[1])
+      .read_beat   (stat.read_beat[1]),
+      .idle        (port_idle[1])
   );
+
+  // Report both read ports idle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.read_idle <= 1'b1;
+    end else begin
+      stat.read_idle <= &port_idle;
+    end
+  end
 
 endmodule

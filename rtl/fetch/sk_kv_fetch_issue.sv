@@ -76,7 +76,6 @@ module sk_kv_fetch_issue
   logic         [       LINES_W-1:0] plane_lines;
   logic         [               3:0] dim_shift;
   logic         [               2:0] beat_shift;
-  logic         [ PLANE_BEATS_W-1:0] raw_beats;
   logic         [ PLANE_BEATS_W-1:0] first_beat;
   logic         [ PLANE_BEATS_W-1:0] plane_beats;
   logic         [        ADDR_W-1:0] shifted_page;
@@ -108,7 +107,7 @@ module sk_kv_fetch_issue
     end
   end
 
-  // Derive plane geometry from head dimension, page size and entry format
+  // Derive beat geometry from head dimension and entry format
   always_comb begin
     case (job[job_ctx].head_dim)
       HD_64:   dim_shift = 4'd6;
@@ -116,11 +115,6 @@ module sk_kv_fetch_issue
       default: dim_shift = 4'd8;
     endcase
     beat_shift = 3'((plane_format == FMT_FP8) ? dim_shift - 4'd6 : dim_shift - 4'd5);
-    case (job[job_ctx].page)
-      PG_16:   raw_beats = PLANE_BEATS_W'(16) << (dim_shift - 4'd5);
-      PG_32:   raw_beats = PLANE_BEATS_W'(32) << (dim_shift - 4'd5);
-      default: raw_beats = PLANE_BEATS_W'(64) << (dim_shift - 4'd5);
-    endcase
   end
 
   // Issue only with the translation the address was built from, and only while its epoch is
@@ -249,12 +243,11 @@ module sk_kv_fetch_issue
         plane_offset <= (PLANE == 0) ? '0 : ADDR_W'(1) << (frame_shift - 1'b1);
         if (!opened) begin
           done_beats <= '0;
-          // Read a compressed plane for at least one line and at most the raw plane size, so a
-          // bad length reaches the decoder without a read beyond the plane
+          // Read a compressed plane whole, even when it is longer than the raw plane. A plane of
+          // zero lines is still read for one line, so that the decoder sees it and fails the job.
           if (plane_format == FMT_COMP) begin
-            first_beat <= '0;
-            plane_beats <= (plane_lines == '0) ? PLANE_BEATS_W'(1) :
-                (plane_lines > LINES_W'(raw_beats)) ? raw_beats : PLANE_BEATS_W'(plane_lines);
+            first_beat  <= '0;
+            plane_beats <= (plane_lines == '0) ? PLANE_BEATS_W'(1) : PLANE_BEATS_W'(plane_lines);
           end else begin
             first_beat  <= PLANE_BEATS_W'(token_lo) << beat_shift;
             plane_beats <= PLANE_BEATS_W'(token_hi - token_lo) << beat_shift;

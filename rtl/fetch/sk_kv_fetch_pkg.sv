@@ -16,7 +16,7 @@ package sk_kv_fetch_pkg;
   localparam int ORDER_W = 2;
 
   // Plane geometry
-  localparam int PLANE_BEATS_W = 10;
+  localparam int PLANE_BEATS_W = LINES_W;
   localparam int TOKEN_INDEX_W = 7;
   localparam int PORTS = 2;
 

@@ -2,6 +2,7 @@
 
 module sk_kv_fetch_port
   import sk_pkg::*;
+  import sk_kv_fetch_pkg::SIDE_REQUESTS;
 #(
     parameter logic [AXI_ID_W-1:0] SIDE_ID = RD_ID_CONTROL
 ) (
@@ -23,8 +24,11 @@ module sk_kv_fetch_port
     output logic               [  DATA_W-1:0] r_data,
     output logic                              r_error,
     output logic                              r_last,
-    output logic                              read_beat
+    output logic                              read_beat,
+    output logic                              idle
 );
+
+  localparam int OutstandingWidth = $clog2(KV_IDS + SIDE_REQUESTS + 1);
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -98,6 +102,26 @@ module sk_kv_fetch_port
       r_data <= axi.rdata;
       r_error <= axi.rresp != AXI_RESP_OKAY;
       r_last <= axi.rlast;
+    end
+  end
+
+  // Count bursts in flight for the idle status
+  logic [OutstandingWidth-1:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + OutstandingWidth'(axi.arvalid && axi.arready) -
+          OutstandingWidth'(axi.rvalid && axi.rready && axi.rlast);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle <= 1'b1;
+    end else begin
+      idle <= outstanding == '0 && !axi.arvalid && !kv_valid && !side_valid;
     end
   end
 

@@ -152,6 +152,7 @@ module sk_finalize
       .job_valid     (job_ready),
       .job_ready     (out_ready),
       .job           (job),
+      .job_kill      (ctx.job_kill),
       .filled_valid  (filled_valid),
       .filled_beats  (filled_beats),
       .buffer_read   (buffer_read),
@@ -171,7 +172,8 @@ module sk_finalize
       .append_wr (wr_append),
       .copy_wr   (wr_copy),
       .axi_w     (axi_w),
-      .write_beat(stat.write_beat)
+      .write_beat(stat.write_beat),
+      .idle      (stat.write_idle)
   );
 
 endmodule

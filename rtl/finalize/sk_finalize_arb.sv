@@ -10,11 +10,14 @@ module sk_finalize_arb
            sk_wr_if.server     append_wr,
            sk_wr_if.server     copy_wr,
            sk_axi_wr_if.master axi_w,
-    output logic               write_beat
+    output logic               write_beat,
+    output logic               idle
 );
 
   localparam int ClientWidth = $clog2(WR_CLIENTS);
   localparam int OrderDepth = 4;
+  // Wide enough for the open bursts of every client together
+  localparam int OutstandingWidth = 8;
   localparam int OutputClient = int'(WR_ID_OUTPUT);
   localparam int RecordClient = int'(WR_ID_COMPLETION);
   localparam int AppendClient = int'(WR_ID_APPEND);
@@ -206,6 +209,26 @@ module sk_finalize_arb
   always_ff @(posedge clk) begin
     if (axi_w.bvalid) begin
       b_error <= axi_w.bresp != AXI_RESP_OKAY;
+    end
+  end
+
+  // Count bursts in flight for the idle status
+  logic [OutstandingWidth-1:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + OutstandingWidth'(axi_w.awvalid && axi_w.awready) -
+          OutstandingWidth'(axi_w.bvalid && axi_w.bready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle <= 1'b1;
+    end else begin
+      idle <= outstanding == '0 && !axi_w.awvalid && !axi_w.wvalid && held_valid == '0;
     end
   end
 

@@ -12,6 +12,7 @@ module sk_finalize_out
     input  logic                              job_valid,
     output logic                              job_ready,
     input  final_job_t                        job,
+    input  logic              [     JOBS-1:0] job_kill,
     input  logic                              filled_valid,
     input  logic              [FillWidth-1:0] filled_beats,
     output logic                              buffer_read,
@@ -42,6 +43,7 @@ module sk_finalize_out
   // Burst as the data side needs it
   typedef struct packed {
     logic [BEATS_W-1:0]    beats;
+    logic                  drop;
     logic                  lse;
     logic [ROWS_W-1:0]     rows;
     logic [LSE_BEAT_W-1:0] lse_first;
@@ -76,6 +78,8 @@ module sk_finalize_out
   logic                                     aw_free;
   logic                                     issue;
   logic                                     take_job;
+  logic                                     killed_late;
+  logic                                     response_push;
   logic       [                 ROWS_W-1:0] rows_rounded;
   logic       [         REGION_BEATS_W-1:0] lse_beats;
   logic       [         REGION_BEATS_W-1:0] out_beats;
@@ -137,8 +141,19 @@ module sk_finalize_out
   assign burst_limit = (cut_groups && !region_lse && group_left < page_left) ? group_left :
       page_left;
   assign aw_free = !wr.aw_valid || wr.aw_ready;
-  assign issue = state == SEQ_ISSUE && unclaimed >= BUFFER_COUNT_W'(burst_beats) && aw_free &&
-      burst_in_ready && response_in_ready;
+  assign issue = state == SEQ_ISSUE && unclaimed >= BUFFER_COUNT_W'(burst_beats) &&
+      (aw_free || killed_late) && burst_in_ready && response_in_ready;
+
+  // Stop a job killed after hand-off
+  // Bursts already offered still get all their beats. Later bursts only drain their beats from
+  // the buffer, and the last one queues the event behind the responses still due.
+  always_ff @(posedge clk) begin
+    if (!rst_n || take_job) begin
+      killed_late <= 1'b0;
+    end else if (state != SEQ_IDLE && job_kill[head.job]) begin
+      killed_late <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -206,7 +221,7 @@ module sk_finalize_out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr.aw_valid <= 1'b0;
-    end else if (issue) begin
+    end else if (issue && !killed_late) begin
       wr.aw_valid <= 1'b1;
     end else if (wr.aw_ready) begin
       wr.aw_valid <= 1'b0;
@@ -232,12 +247,16 @@ module sk_finalize_out
   // Queue bursts for the data and response sides
   always_comb begin
     burst_in.beats = burst_beats;
+    burst_in.drop = killed_late;
     burst_in.lse = region_lse;
     burst_in.rows = head.rows;
     burst_in.lse_first = lse_first;
     response_in.job_last = take_job || (region_end && !region_lse);
-    response_in.empty = take_job;
+    response_in.empty = take_job || killed_late;
   end
+
+  assign response_push = (issue && (!killed_late || response_in.job_last)) ||
+      (take_job && head.killed);
 
   logic   burst_valid;
   logic   burst_pop;
@@ -271,7 +290,7 @@ module sk_finalize_out
 
   assign beat_last = beat == burst.beats - 1'b1;
   assign buffer_read = burst_valid &&
-      out_count + BeatCountWidth'(read_pending) < BeatCountWidth'(BeatDepth);
+      (burst.drop || out_count + BeatCountWidth'(read_pending) < BeatCountWidth'(BeatDepth));
   assign buffer_address = read_pointer;
   assign drained = buffer_read;
   assign burst_pop = buffer_read && beat_last;
@@ -294,7 +313,7 @@ module sk_finalize_out
       read_pointer <= '0;
       read_pending <= 1'b0;
     end else begin
-      read_pending <= buffer_read;
+      read_pending <= buffer_read && !burst.drop;
       if (buffer_read) begin
         read_pointer <= read_pointer + 1'b1;
         beat <= beat_last ? '0 : beat + 1'b1;
@@ -341,7 +360,7 @@ module sk_finalize_out
   ) u_responses (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue || (take_job && head.killed)),
+      .in_valid (response_push),
       .in_ready (response_in_ready),
       .in_data  (response_in),
       .out_valid(response_valid),

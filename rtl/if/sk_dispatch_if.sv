@@ -9,9 +9,26 @@ interface sk_dispatch_if;
   sk_job_t                job;
   logic    [CONTEXTS-1:0] free;
   logic    [CONTEXTS-1:0] kill;
+  logic    [    JOBS-1:0] job_kill;
 
-  modport source(output valid, output ctx, output job, input ready, input free, output kill);
+  modport source(
+      output valid,
+      output ctx,
+      output job,
+      input ready,
+      input free,
+      output kill,
+      output job_kill
+  );
 
-  modport sink(input valid, input ctx, input job, output ready, output free, input kill);
+  modport sink(
+      input valid,
+      input ctx,
+      input job,
+      output ready,
+      output free,
+      input kill,
+      input job_kill
+  );
 
 endinterface

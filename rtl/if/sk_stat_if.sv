@@ -14,6 +14,8 @@ interface sk_stat_if;
   sk_status_e                    fail_status;
   logic       [     QUEUE_W-1:0] fail_queue;
   logic                          idle;
+  logic                          read_idle;
+  logic                          write_idle;
   logic       [             1:0] read_beat;
   logic                          write_beat;
   logic                          btc_hit;
@@ -52,12 +54,14 @@ interface sk_stat_if;
       output fail_tag,
       output fail_status,
       output fail_queue,
-      output idle
+      output idle,
+      input read_idle,
+      input write_idle
   );
 
-  modport fetch(output read_beat);
+  modport fetch(output read_beat, output read_idle);
 
-  modport finalize(output write_beat);
+  modport finalize(output write_beat, output write_idle);
 
   modport walker(output btc_hit, output btc_miss, output fence_done, output fence_cycles);
 

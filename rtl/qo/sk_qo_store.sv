@@ -80,6 +80,15 @@ module sk_qo_store
     assign ctx.ctx[c].job = job[c];
   end
 
+  // Pass killed jobs on to finalize
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx.job_kill <= '0;
+    end else begin
+      ctx.job_kill <= dispatch.job_kill;
+    end
+  end
+
   // Load and hold Q
   sk_qo_store_q #(
       .MAX_HEAD_DIM(MAX_HEAD_DIM)

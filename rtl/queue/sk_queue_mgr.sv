@@ -54,6 +54,7 @@ module sk_queue_mgr
   logic             [       QUEUES-1:0]             queue_aborting;
   sk_queue_result_t [         JOBS-1:0]             result;
   logic             [     CONTEXTS-1:0]             kill;
+  logic             [         JOBS-1:0]             job_kill;
 
   // Events
   logic             [EVENT_SOURCES-1:0]             event_valid;
@@ -216,8 +217,11 @@ module sk_queue_mgr
       .queue_busy        (queue_busy),
       .queue_aborting    (queue_aborting),
       .result            (result),
-      .kill              (kill)
+      .kill              (kill),
+      .job_kill          (job_kill)
   );
+
+  assign dispatch.job_kill = job_kill;
 
   // Completion records
   sk_queue_record u_record (
@@ -239,12 +243,12 @@ module sk_queue_mgr
       .record_wr         (record_wr)
   );
 
-  // Idle once nothing is read or held in the table
+  // Idle once nothing is read, held in the table or in flight on a port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat.idle <= 1'b1;
     end else begin
-      stat.idle <= !fetch_busy && !(|in_use);
+      stat.idle <= !fetch_busy && !(|in_use) && stat.read_idle && stat.write_idle;
     end
   end
 

@@ -30,7 +30,8 @@ module sk_queue_table
     output logic             [       QUEUES-1:0]            queue_busy,
     output logic             [       QUEUES-1:0]            queue_aborting,
     output sk_queue_result_t [         JOBS-1:0]            result,
-    output logic             [     CONTEXTS-1:0]            kill
+    output logic             [     CONTEXTS-1:0]            kill,
+    output logic             [         JOBS-1:0]            job_kill
 );
 
   localparam logic [31:0] CyclesMax = '1;
@@ -95,6 +96,17 @@ module sk_queue_table
       kill <= '0;
     end else begin
       kill <= kill_next;
+    end
+  end
+
+  // Mark killed attention jobs by id, also after their context is released
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_kill <= '0;
+    end else begin
+      for (int entry = 0; entry < JOBS; entry++) begin
+        job_kill[entry] <= in_use[entry] && kind[entry] == KIND_ATTENTION && kill_mark[entry];
+      end
     end
   end
 

@@ -101,10 +101,6 @@ class Job:
     def key(self):
         return (self.queue, self.index, self.tag)
 
-    @property
-    def expected_status(self):
-        return None if self.result is None else self.result.record.status
-
 
 class Bench:
     """Drives jobs through the host and checks every record and write bit for bit against the model.
@@ -147,11 +143,6 @@ class Bench:
             raise AssertionError(f"slot {slot} GENERATION reads {generation} after a commit, expected {expected}")
         return generation
 
-    async def commit_only(self, slot, config):
-        """Rewrite and commit a slot without following the model, for jobs modelled later."""
-        generation = await self.host.program_slot(slot, config)
-        return generation, model_slot(config)
-
     # Job buffers
 
     def query(self, rng, slot, qtok, scale=1.0):
@@ -176,6 +167,11 @@ class Bench:
                 pattern = np.resize(np.array([0x7F, 0xFF, 0x7E, 0xFE], dtype=np.uint8), head_dim)
             for plane in (0, 1):
                 self.host.memory.write_array(seq.row_address(self.host.pages, position, plane), pattern)
+
+    def poison_frame(self, frame):
+        """Fill a whole frame with NaN and infinity patterns, for a frame no job may read any more."""
+        size = 1 << self.host.pages.frame_shift
+        self.host.memory.write_array(self.host.pages.frame_address(frame), np.resize(POISON, size // 2))
 
     def attention(self, seq, slot, rng, qtok=1, start=0, end=None, qpos0=None, new=None, q_scale=1.0):
         """Descriptor of one attention job; new is the (K, V) pair from new_rows."""
@@ -368,10 +364,6 @@ class Bench:
         first_read = self.query_read(job).issue_cycle
         self.log.info("%s: Q read at cycle %d, last append B of %s at cycle %d", job.label, first_read, what, last_b)
         assert first_read > last_b, f"{job.label} read its Q at cycle {first_read}, before the B of {what} at cycle {last_b}"
-
-    def page_range(self, seq, block, plane):
-        entry = seq.entries[block]
-        return self.host.pages.plane_address(entry.page, plane), seq.config.plane_bytes()
 
 
 def figure(log, text):

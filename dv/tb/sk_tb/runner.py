@@ -286,6 +286,11 @@ def build(config=DEFAULT_BUILD, waves=False, checkers=True):
             log(f"reusing build {folder}")
             return folder
 
+        # Keep a build across source changes when asked, for repeated runs against one design snapshot
+        if binary.is_file() and stamp.is_file() and os.environ.get("SK_KEEP_BUILD") == "1":
+            log(f"SK_KEEP_BUILD=1: reusing build {folder} although its sources changed")
+            return folder
+
         log(f"building {config.name} from {len(sources.sources)} sources into {folder} ({jobs} jobs)")
         started = time.monotonic()
         stamp.unlink(missing_ok=True)

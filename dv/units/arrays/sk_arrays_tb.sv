@@ -94,6 +94,7 @@ module sk_arrays_tb
   assign ctx_bus.release_valid = 1'b0;
   assign ctx_bus.release_ctx = '0;
   assign ctx_bus.append_busy = '0;
+  assign ctx_bus.job_kill = '0;
 
   assign elem_k.valid = k_valid;
   assign elem_k.data = k_data;

@@ -245,6 +245,8 @@ async def start(dut, seed=1):
     dut.rst_n.value = 0
     for name in ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata", "apb_pstrb", "apb_pprot"):
         getattr(dut, name).value = 0
+    dut.stat_read_idle.value = 1
+    dut.stat_write_idle.value = 1
     for name in (
         "stat_read_beat",
         "stat_write_beat",

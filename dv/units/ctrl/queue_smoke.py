@@ -354,6 +354,51 @@ async def error_kill_abort_drain(dut):
 
 
 @cocotb.test()
+async def idle_and_job_kill(dut):
+    """STATUS.IDLE waits for the read and write ports, and a killed job stays marked by id after
+    its context is released, until its record is written."""
+    await start(dut, seed=9)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+    status = 0x00C
+
+    # IDLE follows each port
+    assert await apb.read(status) == 1, "STATUS.IDLE low with nothing to do"
+    for name in ("stat_read_idle", "stat_write_idle"):
+        getattr(dut, name).value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        assert await apb.read(status) == 0, f"STATUS.IDLE set while {name} is low"
+        getattr(dut, name).value = 1
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        assert await apb.read(status) == 1, f"STATUS.IDLE low after {name} rose"
+    dut._log.info("STATUS.IDLE follows the read and write ports")
+
+    # A killed job stays marked after its release
+    await bench.post(0, [attention_desc(tag=0x340)])
+    ctx, job = await bench.wait_dispatch(1)
+    dut.stat_write_idle.value = 0
+    bench.events.send("fetch", job["job"], EV_ERROR, ST_BUS)
+    await wait_for(dut, lambda: (int(dut.dispatch_job_kill.value) >> job["job"]) & 1, 50, "job kill")
+    bench.store.release(ctx)
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+    assert (int(dut.dispatch_job_kill.value) >> job["job"]) & 1, "job kill dropped at the release"
+    bench.events.send("finalize", job["job"], EV_OUTPUT_DONE, ST_SUCCESS, 0)
+    record = await bench.wait_record(0x340)
+    assert record["status"] == ST_BUS, f"status {record['status']}"
+    await wait_for(dut, lambda: int(dut.dispatch_job_kill.value) == 0, 50, "job kill to drop")
+    assert await apb.read(status) == 0, "STATUS.IDLE set while a write is in flight"
+    dut.stat_write_idle.value = 1
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    assert await apb.read(status) == 1, "STATUS.IDLE low after the last write returned"
+    dut._log.info("job kill held from the error to the record")
+
+
+@cocotb.test()
 async def random_traffic(dut):
     """Mixed traffic on four rings: every descriptor completes once, hazards and the copy rule hold."""
     import random

@@ -17,17 +17,27 @@ from ctrl_env import (
     FP32_ONE,
     FRAME_SHIFT,
     ID,
+    IRQ_COMPLETION,
     IRQ_ENABLE,
+    IRQ_ERROR,
     IRQ_STATUS,
     KV_BASE_HI,
     KV_BASE_LO,
+    OP_INVAL_SEQ,
     PARAMS,
     SLOT,
     STATUS,
+    ST_STALE_SLOT,
+    ST_SUCCESS,
     Apb,
+    Commands,
+    DescMemory,
+    RecordMemory,
+    attention_desc,
     ring_reg,
     slot_reg,
     start,
+    wait_for,
 )
 
 # Default build: LANES 512, MAX_HEAD_DIM 256, MAX_BURSTS 8, BTC_ENTRIES 256
@@ -361,3 +371,48 @@ async def drain_abort_and_w1c(dut):
     assert await apb.read(ring_reg(0, "STATUS")) == 0x8
     assert await apb.read(ring_reg(0, "CTRL")) == 0
     dut._log.info("abort of an empty ring finished")
+
+
+@cocotb.test()
+async def completion_and_error_bits(dut):
+    """COMPLETION and ERROR are separate sticky bits, each cleared only by its own write of 1."""
+    await start(dut, seed=13)
+    apb = Apb(dut)
+    descriptors = DescMemory(dut)
+    records = RecordMemory(dut)
+    Commands(dut)
+    ring_base = 0x10000
+    await apb.write(CRING_BASE_LO, 0x0010_0000)
+    await apb.write(ring_reg(0, "BASE_LO"), ring_base)
+    await apb.write(IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR)
+    await apb.write(CTRL, 1)
+
+    async def complete(index, fields, status):
+        descriptors.put(ring_base + 64 * index, fields)
+        await apb.write(ring_reg(0, "TAIL"), index + 1)
+        await wait_for(dut, lambda: len(records.records) > index, 2000, f"record {index}")
+        assert records.records[index]["status"] == status, records.records[index]
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+
+    # A successful invalidation raises COMPLETION alone
+    await complete(0, dict(opcode=OP_INVAL_SEQ, tag=0x40, seq_id=9), ST_SUCCESS)
+    status = await apb.read(IRQ_STATUS)
+    assert status == IRQ_COMPLETION, f"IRQ_STATUS 0x{status:02x} after a successful record"
+    assert int(dut.irq.value) == 1, "irq low with COMPLETION enabled"
+    await apb.write(IRQ_STATUS, IRQ_COMPLETION)
+    assert await apb.read(IRQ_STATUS) == 0
+    assert int(dut.irq.value) == 0, "irq high after COMPLETION was cleared"
+    dut._log.info("a successful record raised COMPLETION only")
+
+    # A failed descriptor raises both, and clearing ERROR keeps COMPLETION
+    await complete(1, attention_desc(tag=0x41, generation=5), ST_STALE_SLOT)
+    status = await apb.read(IRQ_STATUS)
+    assert status == IRQ_COMPLETION | IRQ_ERROR, f"IRQ_STATUS 0x{status:02x} after a failed record"
+    await apb.write(IRQ_STATUS, IRQ_ERROR)
+    status = await apb.read(IRQ_STATUS)
+    assert status == IRQ_COMPLETION, f"IRQ_STATUS 0x{status:02x} after clearing ERROR"
+    assert int(dut.irq.value) == 1, "irq low with COMPLETION still set"
+    await apb.write(IRQ_STATUS, IRQ_COMPLETION)
+    assert await apb.read(IRQ_STATUS) == 0
+    dut._log.info("a failed record raised both bits and each cleared alone")

@@ -27,6 +27,8 @@ module sk_ctrl_tb
     input  logic                                 stat_btc_miss,
     input  logic                                 stat_fence_done,
     input  logic     [          31:0]            stat_fence_cycles,
+    input  logic                                 stat_read_idle,
+    input  logic                                 stat_write_idle,
     output sk_slot_t [     SLOTS-1:0]            cfg_slot,
     output logic     [     SLOTS-1:0][GEN_W-1:0] cfg_slot_gen,
     output logic     [    ADDR_W-1:0]            cfg_kv_base,
@@ -46,6 +48,7 @@ module sk_ctrl_tb
     output sk_job_t                              dispatch_job,
     input  logic     [  CONTEXTS-1:0]            dispatch_free,
     output logic     [  CONTEXTS-1:0]            dispatch_kill,
+    output logic     [      JOBS-1:0]            dispatch_job_kill,
     output logic                                 cmd_valid,
     input  logic                                 cmd_ready,
     output logic     [     JOB_W-1:0]            cmd_job,
@@ -140,6 +143,8 @@ module sk_ctrl_tb
   assign stat.btc_miss = stat_btc_miss;
   assign stat.fence_done = stat_fence_done;
   assign stat.fence_cycles = stat_fence_cycles;
+  assign stat.read_idle = stat_read_idle;
+  assign stat.write_idle = stat_write_idle;
 
   // Configuration seen by the core
   always_comb begin
@@ -169,6 +174,7 @@ module sk_ctrl_tb
   assign dispatch_job = dispatch.job;
   assign dispatch.free = dispatch_free;
   assign dispatch_kill = dispatch.kill;
+  assign dispatch_job_kill = dispatch.job_kill;
 
   // Copy and compress
   assign cmd_valid = cmd.valid;

@@ -2,23 +2,30 @@
 
 import os
 import random
+import sys
 from dataclasses import dataclass, field
 from pathlib import Path
 
 import cocotb
 import cocotb_tools.runner
+import numpy as np
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 REPOSITORY = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
+if str(REPOSITORY / "dv" / "model") not in sys.path:
+    sys.path.insert(0, str(REPOSITORY / "dv" / "model"))
+
+from sk_model import codec  # noqa: E402
+
 CYCLE_LIMIT = 400000
 STALL_LIMIT = 5000
 
 FMT_BF16, FMT_FP8, FMT_COMP = 0, 1, 2
 EV_ERROR = 0
-ST_FORMAT = 5
+ST_FORMAT, ST_DECODE = 5, 6
 HEAD_DIM_CODE = {64: 0, 128: 1, 256: 2}
 PAGE_CODE = {16: 0, 32: 1, 64: 2}
 BF16_SPECIALS = [0x7F80, 0xFF80, 0x7FC0, 0xFFC1, 0x7F81]
@@ -110,6 +117,8 @@ class Job:
     fwd_delay: int = 0
     pages: dict = field(default_factory=dict)
     new_k: list = field(default_factory=list)
+    comp_blocks: set = field(default_factory=set)
+    comp_lines: dict = field(default_factory=dict)
 
     @property
     def slices(self):
@@ -122,6 +131,21 @@ class Job:
 
     def forwarded(self, pos):
         return self.qpos0 <= pos < self.qpos0 + self.new_rows
+
+    @property
+    def decode_block(self):
+        """First block whose compressed plane is cut short, or -1."""
+        return min(self.comp_lines, default=-1)
+
+    def comp_stream(self, block):
+        """Lines of the block's compressed plane and the line count the entry gives."""
+        plane = np.array(self.pages[block], dtype=np.uint16).ravel()
+        stream = codec.encode_plane(plane)
+        lines = [int.from_bytes(stream[64 * index : 64 * index + 64], "little") for index in range(len(stream) // 64)]
+        count = self.comp_lines.get(block, len(lines))
+        if count == 0:
+            return [random.getrandbits(512)], 0
+        return lines[:count], count
 
     def expected(self):
         """Element beats in order: (pos, slice, out_of_range, data)."""
@@ -156,7 +180,11 @@ class Job:
             high = min(self.end, base + self.page) - 1 - base
             plane_format = self.bad_format if block == self.bad_block else FMT_FP8 if self.fp8 else FMT_BF16
             plane = []
-            if plane_format == FMT_BF16:
+            lines = 0
+            if plane_format == FMT_BF16 and block in self.comp_blocks:
+                plane_format = FMT_COMP
+                plane, lines = self.comp_stream(block)
+            elif plane_format == FMT_BF16:
                 for token in range(low, high + 1):
                     row = self.pages[block][token]
                     for part in range(self.slices):
@@ -171,6 +199,7 @@ class Job:
                 plane = [random.getrandbits(512) for _ in range(count)]
             else:
                 plane = [random.getrandbits(512) for _ in range(random.randint(1, 8))]
+                lines = len(plane)
             for index, data in enumerate(plane):
                 beats.append(
                     dict(
@@ -179,7 +208,7 @@ class Job:
                         block=block,
                         low=low,
                         high=high + 1,
-                        lines=len(plane) if plane_format == FMT_COMP else 0,
+                        lines=lines,
                         sop=int(index == 0),
                         eop=int(index == len(plane) - 1),
                         job_end=0,
@@ -199,7 +228,7 @@ def random_row(head_dim, garbage=False, fp8=False):
     return [random.getrandbits(16) for _ in range(head_dim)]
 
 
-def make_job(number, max_head_dim, rng_dims=None, short=False, forward=True, fp8=False):
+def make_job(number, max_head_dim, rng_dims=None, short=False, forward=True, fp8=False, compressed=0.0):
     head_dim = random.choice([d for d in (rng_dims or (64, 128, 256)) if d <= max_head_dim])
     page = random.choice([16, 32, 64])
     if short:
@@ -223,7 +252,48 @@ def make_job(number, max_head_dim, rng_dims=None, short=False, forward=True, fp8
             rows.append(random_row(head_dim, garbage=garbage, fp8=fp8))
         job.pages[block] = rows
     job.new_k = [random_row(head_dim) for _ in range(job.new_rows)]
+    if not fp8:
+        for block in job.blocks():
+            if random.random() < compressed:
+                compress_block(job, block)
     return job
+
+
+def gaussian_row(head_dim):
+    """BF16 bits of Gaussian values, which compress like real keys and values."""
+    values = np.array([random.gauss(0.0, 1.0) for _ in range(head_dim)], dtype=np.float32)
+    return [int(bits) for bits in values.view(np.uint32) >> 16]
+
+
+def compress_block(job, block):
+    """Refill a block with compressible values, with NaN and infinity patterns in the rows that
+    must not show, and store it compressed unless the stream would be longer than the raw plane,
+    which the compress command never writes."""
+    for token in range(job.page):
+        pos = block * job.page + token
+        row = gaussian_row(job.head_dim)
+        if not (job.start <= pos < job.end) or job.forwarded(pos):
+            for _ in range(2):
+                row[random.randrange(job.head_dim)] = random.choice(BF16_SPECIALS)
+        job.pages[block][token] = row
+    plane = np.array(job.pages[block], dtype=np.uint16).ravel()
+    if len(codec.encode_plane(plane)) <= 2 * plane.size:
+        job.comp_blocks.add(block)
+
+
+def cut_stream(job, block):
+    """Cut the block's compressed plane so that the decoder runs out of words."""
+    compress_block(job, block)
+    assert block in job.comp_blocks, "block does not compress"
+    plane = np.array(job.pages[block], dtype=np.uint16).ravel()
+    stream = codec.encode_plane(plane)
+    total = len(stream) // 64
+    for count in random.sample([0, total // 2, total - 1], 3):
+        _, error, _ = codec.decode_planes([stream], plane.size, [count])
+        if error[0]:
+            job.comp_lines[block] = count
+            return
+    raise AssertionError("no cut of the stream gives a decode error")
 
 
 # Harness
@@ -456,18 +526,27 @@ class Bench:
         for job in self.jobs:
             expected = job.expected()
             got = self.outputs[job.number]
-            dropped = job.kill_after >= 0 or job.bad_block >= 0
+            dropped = job.kill_after >= 0 or job.bad_block >= 0 or job.decode_block >= 0
             if dropped:
                 assert len(got) <= len(expected), f"job {job.number}: more beats than the full job"
             else:
                 assert len(got) == len(expected), f"job {job.number}: {len(got)} beats, expected {len(expected)}"
+            # Steps of a plane that fails to decode come out before its error is known
+            garbage = job.decode_block * job.page if job.decode_block >= 0 else None
             for index, (beat, reference) in enumerate(zip(got, expected)):
+                if garbage is not None and beat[0] >= garbage:
+                    beat, reference = beat[:3], reference[:3]
                 assert beat == reference, (
                     f"job {job.number} beat {index}: got pos {beat[0]} slice {beat[1]} oor {beat[2]}, "
                     f"expected pos {reference[0]} slice {reference[1]} oor {reference[2]}"
-                    + ("" if beat[3] == reference[3] else " (data differs)")
+                    + ("" if beat[3:] == reference[3:] else " (data differs)")
                 )
-        expected_events = [(job.job_id, EV_ERROR, ST_FORMAT) for job in self.jobs if job.bad_block >= 0]
+        expected_events = []
+        for job in self.jobs:
+            if job.bad_block >= 0:
+                expected_events.append((job.job_id, EV_ERROR, ST_FORMAT))
+            elif job.decode_block >= 0:
+                expected_events.append((job.job_id, EV_ERROR, ST_DECODE))
         assert self.events == expected_events, f"events {self.events}, expected {expected_events}"
 
 
@@ -513,7 +592,8 @@ async def back_to_back(dut):
 
 @cocotb.test()
 async def errors_and_kill(dut):
-    """Format mismatches and kills drop the job's data, pass its end and leave later jobs intact."""
+    """Format mismatches, decode errors and kills drop the job's data, pass its end and leave later
+    jobs intact."""
     random.seed(int(os.environ.get("SK_SEED", "11")) + 2)
     max_head_dim = int(dut.MAX_HEAD_DIM.value)
     jobs = []
@@ -525,8 +605,7 @@ async def errors_and_kill(dut):
             job.bad_block = random.choice(blocks)
             job.bad_format = FMT_FP8
         elif blocks and choice == 2:
-            job.bad_block = random.choice(blocks)
-            job.bad_format = FMT_COMP
+            cut_stream(job, random.choice(blocks))
         elif blocks and choice == 3:
             job.fp8 = True
             job.bad_block = blocks[0]
@@ -541,7 +620,37 @@ async def errors_and_kill(dut):
     await bench.start()
     await bench.run()
     bench.check()
-    log(f"{sum(job.bad_block >= 0 for job in jobs)} format errors and {sum(job.kill_after >= 0 for job in jobs)} kills passed")
+    log(
+        f"{sum(job.bad_block >= 0 for job in jobs)} format errors, {sum(job.decode_block >= 0 for job in jobs)} "
+        f"decode errors and {sum(job.kill_after >= 0 for job in jobs)} kills passed"
+    )
+
+
+@cocotb.test()
+async def compressed_planes(dut):
+    """Compressed planes among BF16 planes decode like BF16 ones, with ranges that start and end
+    mid-page, forwarded rows, cut streams, kills inside a compressed plane and backpressure."""
+    random.seed(int(os.environ.get("SK_SEED", "11")) + 3)
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    jobs = []
+    for number in range(40):
+        job = make_job(number, max_head_dim, compressed=0.7)
+        blocks = sorted(job.comp_blocks)
+        if blocks and number % 5 == 3:
+            cut_stream(job, random.choice(blocks))
+        elif blocks and number % 5 == 4:
+            job.kill_after = random.randint(1, len(job.plane_beats()) - 1)
+        jobs.append(job)
+    planes = sum(len(job.comp_blocks) for job in jobs)
+    log(f"{len(jobs)} jobs with {planes} compressed planes, {sum(len(job.expected()) for job in jobs)} element beats")
+    bench = Bench(dut, jobs, beat_rate=0.8, elem_rate=0.7)
+    await bench.start()
+    await bench.run()
+    bench.check()
+    log(
+        f"compressed planes passed in {bench.cycle} cycles, {sum(job.decode_block >= 0 for job in jobs)} decode "
+        f"errors, {sum(job.kill_after >= 0 for job in jobs)} kills"
+    )
 
 
 # pytest entry
@@ -561,6 +670,7 @@ def test_page_decoder(parameters):
         "ram/sim/sim.f",
         "arith/arith.f",
         "decoder/decoder.f",
+        "decoder/codec.f",
         "checkers/sk_common_chk.f",
         "checkers/sk_dec_chk.f",
     )

@@ -93,7 +93,8 @@ module sk_kv_fetch_tb
     output logic [            JOB_W-1:0] ev_job,
     output logic [                  2:0] ev_kind,
     output logic [                  7:0] ev_status,
-    output logic [                  1:0] read_beat
+    output logic [                  1:0] read_beat,
+    output logic                         read_idle
 );
 
   sk_cfg_if cfg ();
@@ -226,6 +227,7 @@ module sk_kv_fetch_tb
   assign ev_kind = ev.kind;
   assign ev_status = ev.status;
   assign read_beat = stat.read_beat;
+  assign read_idle = stat.read_idle;
 
   sk_kv_fetch #(
       .MAX_BURSTS  (MAX_BURSTS),

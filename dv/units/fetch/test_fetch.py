@@ -339,6 +339,9 @@ class Bench:
         assert self.cycle < CYCLE_LIMIT, "cycle watchdog expired"
         if int(self.dut.ev_valid.value):
             self.events.append((int(self.dut.ev_job.value), int(self.dut.ev_status.value)))
+        # The idle status may lag the ports, but never shows idle with an accepted read open
+        if self.reset_done and (self.port0.bursts or self.port1.bursts):
+            assert int(self.dut.read_idle.value) == 0, "read ports idle with a burst in flight"
         for agent in [self.port0, self.port1, self.walker, self.sink_k, self.sink_v]:
             agent.tick(self.cycle)
         for hook in self.hooks:
@@ -398,6 +401,8 @@ async def one_job_pages(dut):
     await bench.run_until(lambda: bench.walker.released == bench.walker.handed, 200)
     compare(bench.sink_k.beats, job.expected(0), "K")
     compare(bench.sink_v.beats, job.expected(1), "V")
+    await bench.run(4)
+    assert int(dut.read_idle.value) == 1, "read ports not idle after the job"
     ids = {burst["id"] for burst in bench.port0.log}
     dut._log.info("one job: %d K beats, %d V beats, %d translations, IDs %s", len(bench.sink_k.beats),
                   len(bench.sink_v.beats), bench.walker.handed, sorted(ids))

@@ -14,6 +14,7 @@ module sk_finalize_tb
     input  logic                                 rst_n,
     input  logic [    CONTEXTS-1:0]              ctx_valid,
     input  logic [    CONTEXTS-1:0]              ctx_kill,
+    input  logic [        JOBS-1:0]              job_kill,
     input  logic [    CONTEXTS-1:0][  JOB_W-1:0] ctx_job,
     input  logic [    CONTEXTS-1:0][ ROWS_W-1:0] ctx_rows,
     input  logic [    CONTEXTS-1:0][        1:0] ctx_head_dim,
@@ -74,7 +75,8 @@ module sk_finalize_tb
     output logic [             2:0]              ev_kind,
     output logic [             7:0]              ev_status,
     output logic [            63:0]              ev_data,
-    output logic                                 write_beat
+    output logic                                 write_beat,
+    output logic                                 write_idle
 );
 
   sk_ctx_if ctx_bus ();
@@ -108,6 +110,7 @@ module sk_finalize_tb
   end
 
   assign ctx_bus.append_busy = '0;
+  assign ctx_bus.job_kill = job_kill;
   assign release_valid = ctx_bus.release_valid;
   assign release_ctx = ctx_bus.release_ctx;
 
@@ -219,6 +222,7 @@ module sk_finalize_tb
   assign ev_status = ev_bus.status;
   assign ev_data = ev_bus.data;
   assign write_beat = stat_bus.write_beat;
+  assign write_idle = stat_bus.write_idle;
 
   // Hold the design in reset until the test drives rst_n low, because a random initial clock
   // level can look like an edge before the first reset.

@@ -79,6 +79,8 @@ class Job:
         self.head_dim = head_dim
         self.killed = killed
         self.bus_error = bus_error
+        self.late_kill = False
+        self.aw_count = 0
         self.out_addr = OUT_BASE + index * 0x10000 + PAGE - BEAT * random.randint(1, 24)
         self.lse_addr = LSE_BASE + index * 0x2000 + random.choice([0, PAGE - BEAT, PAGE - 2 * BEAT])
         self.v_scale = random.choice([bits(1.0), bits(random.uniform(0.01, 8.0))])
@@ -195,13 +197,14 @@ class Bench:
         self.clients = []
         self.done_cycle = {}
         self.ctx_job = [None, None]
+        self.finished = []
 
     def fail(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
 
     async def start(self):
         dut = self.dut
-        for name in ("ctx_valid", "ctx_kill", "ctx_job", "ctx_rows", "ctx_head_dim",
+        for name in ("ctx_valid", "ctx_kill", "job_kill", "ctx_job", "ctx_rows", "ctx_head_dim",
                      "ctx_out_addr", "ctx_lse_addr", "ctx_v_scale", "done_valid", "done_ctx",
                      "o_load", "o_load_ctx", "o_load_addr", "o_load_data", "ml_load",
                      "ml_load_ctx", "ml_load_row", "ml_load_m", "ml_load_l",
@@ -220,6 +223,10 @@ class Bench:
 
     def serve_axi(self):
         dut = self.dut
+        # The idle status may lag the port, but never shows idle with an accepted write open
+        in_flight = self.aw_queue or any(self.b_pending.values())
+        if in_flight and int(dut.write_idle.value):
+            self.fail("write port idle with a burst in flight")
         awready = int(random.random() < AW_READY)
         if int(dut.awvalid.value) and awready:
             ident = int(dut.awid.value)
@@ -236,6 +243,10 @@ class Bench:
                 for job in self.jobs.values():
                     if job.owns(address):
                         job.open_bursts += 1
+                        job.aw_count += 1
+                for job in self.finished:
+                    if job.owns(address):
+                        self.fail(f"job {job.index}: output burst at {address:#x} after its event")
         dut.awready.value = awready
 
         wready = int(random.random() < W_READY)
@@ -377,6 +388,11 @@ class Bench:
         expected_status = ST_BUS if job.bus_error else ST_SUCCESS
         if status != expected_status:
             self.fail(f"job {job.index}: status {status}, expected {expected_status}")
+        job.checked = True
+        self.finished.append(job)
+        if job.late_kill:
+            self.dut.job_kill.value = int(self.dut.job_kill.value) & ~(1 << job.job_id)
+            return
         expected_data = 0 if job.killed else job.masked
         if data != expected_data:
             self.fail(f"job {job.index}: masked rows {data:#x}, expected {expected_data:#x}")
@@ -386,7 +402,6 @@ class Bench:
                 self.fail(f"killed job {job.index} wrote {len(written)} bytes")
         else:
             self.check_memory(job)
-        job.checked = True
 
     def check_memory(self, job):
         mismatches = 0
@@ -553,6 +568,8 @@ async def finalize_smoke(dut):
 
     if len(bench.release_log) != len(jobs):
         bench.fail(f"{len(bench.release_log)} releases for {len(jobs)} jobs")
+    if not int(dut.write_idle.value):
+        bench.fail("write port not idle after every response")
     if bench.write_beats != bench.w_handshakes:
         bench.fail(f"write_beat pulsed {bench.write_beats} times for {bench.w_handshakes} beats")
     unchecked = [job.index for job in jobs if not job.checked]
@@ -560,6 +577,58 @@ async def finalize_smoke(dut):
         bench.fail(f"jobs without a checked event: {unchecked}")
     assert not bench.errors, "\n".join(bench.errors)
     log(f"all {len(jobs)} jobs match the model after {bench.cycle} cycles")
+
+
+@cocotb.test()
+async def finalize_late_kill(dut):
+    """Jobs killed while O is read and after their context is released stop offering output
+    bursts, still get the responses of the bursts already offered, and then end with their event.
+    A job after them checks that the dropped beats left the buffer."""
+    random.seed(int(os.environ.get("SK_SEED", "11")) + 1)
+    lanes = int(dut.LANES.value)
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    bench = Bench(dut, lanes, max_head_dim)
+    await bench.start()
+    await bench.tick(3)
+
+    # Three bursts can be past the kill: the writer's offer, the arbiter slice and the AW register
+    in_pipe = 3
+    for index, moment in enumerate(("reading", "released")):
+        ctx = index % 2
+        job = Job(index, 64, max_head_dim)
+        await bench.run_job(ctx, job)
+        if moment == "reading":
+            await bench.wait_for(lambda: int(dut.o_rd_enable.value) and
+                                 int(dut.o_rd_ctx.value) == ctx, "first O read")
+            dut.ctx_kill.value = int(dut.ctx_kill.value) | (1 << ctx)
+        else:
+            await bench.wait_for(lambda: bench.released[ctx], "context release")
+            dut.ctx_kill.value = int(dut.ctx_kill.value) & ~(1 << ctx)
+        job.late_kill = True
+        dut.job_kill.value = int(dut.job_kill.value) | (1 << job.job_id)
+        bursts_before = job.aw_count
+        log(f"job {index}: killed {moment}, {bursts_before} output bursts accepted so far")
+        await bench.wait_for(lambda: job.checked, f"event of job {index}", 20000)
+        late = job.aw_count - bursts_before
+        if late > in_pipe:
+            bench.fail(f"job {index}: {late} output bursts accepted after the kill")
+        out_bytes = 2 * job.rows * job.head_dim
+        written = sum(1 for address in bench.id0_bytes
+                      if job.out_addr <= address < job.out_addr + out_bytes)
+        if written >= out_bytes:
+            bench.fail(f"job {index}: killed {moment} but wrote all {written} bytes")
+        log(f"job {index}: {late} bursts after the kill, {written} bytes written, event after "
+            f"every response")
+        dut.ctx_kill.value = 0
+
+    # Normal jobs after the dropped beats
+    for index in (2, 3):
+        job = Job(index, 64, max_head_dim)
+        await bench.run_job(index % 2, job)
+    await bench.wait_for(lambda: not bench.jobs, "every output event", 100000)
+    await bench.tick(50)
+    assert not bench.errors, "\n".join(bench.errors)
+    log("late kills stopped their bursts and later jobs match the model")
 
 
 # pytest entry

@@ -327,6 +327,43 @@ async def store_smoke(dut):
     log(f"killed load issued {issued} beats and freed the context after they returned")
 
 
+@cocotb.test()
+async def killed_query_reads(dut):
+    """Query reads of a context killed after a load error and before its query is ready, as the
+    score array issues them to drain the K tiles it holds for that job."""
+    random.seed(int(os.environ.get("SK_SEED", "5")) + 1)
+    bench = Bench(dut)
+    await bench.start()
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    await bench.tick(2)
+
+    # Load error on the first line of a long load, then the kill
+    q_addr = 0x20_0000
+    bench.error_lines.add(q_addr)
+    await bench.dispatch(0, 3, 64, max_head_dim, q_addr)
+    await bench.wait_for(lambda: bench.events, "load error event")
+    assert bench.events == [(3, ST_BUS)], f"events {bench.events}"
+    bench.hold_requests = True
+    dut.kill.value = 1
+    await bench.wait_for(lambda: int(dut.ctx_kill.value) & 1, "kill shown on the context")
+    assert not int(dut.ctx_q_ready.value) & 1, "query ready before the load ended"
+
+    # Read Q of the killed context while its load is cut short
+    slices = max_head_dim // 32
+    for step in range(4 * slices):
+        dut.q_rd_enable.value = 1
+        dut.q_rd_ctx.value = 0
+        dut.q_rd_row.value = step // slices
+        dut.q_rd_slice.value = step % slices
+        await bench.tick()
+    dut.q_rd_enable.value = 0
+    bench.hold_requests = False
+    await bench.release(0)
+    dut.kill.value = 0
+    await bench.wait_for(lambda: int(dut.free.value) & 1, "context 0 free after its reads return")
+    log(f"{4 * slices} query reads of the killed context before its query was ready")
+
+
 # pytest entry
 
 BUILDS = [{"LANES": 512, "MAX_HEAD_DIM": 256}, {"LANES": 64, "MAX_HEAD_DIM": 64}]

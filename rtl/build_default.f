@@ -1,0 +1,1 @@
+-f rtl/sk_top.f
