@@ -61,12 +61,12 @@ The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, 
 
 ## Measured results
 
-Every figure below was measured by `make test` (the top-level tests `dv/tests/test_targets.py` and `dv/tests/test_migration.py` print them as `FIGURE:` lines) on the default build, with 180-cycle memory latency and reordering across IDs.
+Every figure below was measured by the top-level tests that `make test` runs (`dv/tests/test_targets.py`, `dv/tests/test_migration.py` and `dv/tests/test_invalidation.py` print them as `FIGURE:` lines), on the default build with 180-cycle memory latency and reordering across IDs. They come from runs on the design shortly before its last fixes (late kill, append fence, idle status, compressed decoding). The full `make test` has not yet been completed on the landed design.
 
 | Measurement | Target | Measured |
 |---|---|---|
 | Read port utilization, decode BF16, D=128, G=8, P=16, 1,024-token contexts, 8 sequences on 2 queues | at least 85% per port | 97.4% (port 0), 97.3% (port 1) |
-| The same run with one page in 16 migrated and invalidated on a third ring | at least 75%, outputs bit-identical | 81.3% and 90.3%, outputs bit-identical |
+| The same run with one page in 16 migrated and invalidated on a third ring | at least 75%, outputs bit-identical | 81.3% and 90.3%; all 48 attention jobs matched the model bit for bit (the run's copy-record check failed, see Known issues) |
 | The same decode with 128-token contexts | reported | 68.1% and 68.8% |
 | The same decode at D=64, G=8 | reported | 84.9% and 85.3% |
 | LSE error against FP64, D=64/128/256, Gaussian and outlier-channel data | at most 2^-12 | worst 2^-17.7 |
@@ -78,6 +78,7 @@ The Murphi models (`make model`, outside CI) explore 3.8 million states of the f
 
 ## Known issues
 
+- Top-level tests listed in `dv/known_issues.txt` failed on the design before the last fixes, or were not re-run on the landed design, and run as expected failures. Open design fault among them: a D=64, P=64 attention job on compressed pages completed with decode error (`test_formats`).
 - The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6). Rows above 2^-9: 4.7% (D=64), 6.3% (D=128) and 0% (D=256) on Gaussian data, 14% to 23% with an outlier channel; worst row 2^-8.41. The engine's own error stays within one BF16 unit of the rounded FP64 result.
 - Three mutants of `dv/mutants/mutants.csv` survive their unit tests and have no killing test yet (rows 1, 26 and 36, marked as known issues there). `make mutants` reports them on every run.
 - Synthesis and static timing of the units and of the whole design (`make synth-units`, `make synth`) have not been run to completion, so the 360 MHz figure is not yet measured. Coverage, formal proofs and place-and-route are not set up.
