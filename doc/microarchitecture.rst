@@ -338,7 +338,7 @@ The sequencer works on the head beat. At the first beat of a job it loads the jo
 
 The output path has two stages. The first registers the element tag and issues the forward read, the second merges the forward data, and a 4-beat output FIFO drives ``elem``. The sequencer emits only while the FIFO has room for everything in the two stages. A beat leaves on ``elem`` four cycles after its handshake on ``beat`` when the FIFOs are empty.
 
-Compressed planes are not decoded in this build. The compressed decoder ``sk_comp_decoder`` (32 ``sk_comp_lane`` lane decoders, an 8-beat word FIFO with a 4-beat view, a prefix count that routes the requested words a step ahead) is in ``rtl/decoder`` but is not yet instantiated by ``sk_page_decoder``. A compressed plane therefore fails its job with format mismatch, and no unit raises the decode-error status.
+Compressed planes go through ``sk_comp_decoder`` (32 ``sk_comp_lane`` lane decoders, an 8-beat word FIFO with a 4-beat view, a prefix count that routes the requested words a step ahead), which ``sk_page_decoder`` instantiates. At the head of the word FIFO, the beats of a compressed plane of a BF16 slot go to the compressed decoder, and every decoded step comes out. Steps of tokens outside the plane's token range are dropped, and the others feed the same sequencer as BF16 beats, so zeroing and forwarded rows work unchanged. A decode error sends ``EV_ERROR`` with ``ST_DECODE`` once per job and drops the rest of the job's data up to its ``job_end``. A compressed plane costs one extra cycle.
 
 Query and accumulator store
 ---------------------------
@@ -489,7 +489,7 @@ A killed context is wound down as follows:
 * The fetch issues nothing more for it, skips its returning beats in the ROB, and sends the ``job_end`` beats once all bursts of the context have returned. Lookups already in the walker are answered and released at once.
 * The decoders drop its data beats and pass ``job_end``. The tile buffers close a partial tile at the job end, the arrays run whatever they hold, and the value array drops unmatched P rows or V tiles.
 * The Q load stops after its offered read, and the score array's Q loader treats a killed context as loaded.
-* Finalize samples the kill when it accepts ``done``. A killed job skips its reads and writes, releases its context at the hand-off and sends ``EV_OUTPUT_DONE`` with success, which leaves the table's first error in place. A kill that arrives after finalize has accepted ``done`` does not stop its writes, and the record still carries the error.
+* Finalize samples the kill when it accepts ``done``. A killed job skips its reads and writes, releases its context at the hand-off and sends ``EV_OUTPUT_DONE`` with success, which leaves the table's first error in place. A kill that arrives later reaches finalize through the per-job kill vector (``job_kill``, driven by the job table through ``sk_dispatch_if`` and ``sk_ctx_if``): the output writer offers no further address, gives the bursts already offered all their beats, drops the rest of the job's beats, and sends ``EV_OUTPUT_DONE`` after the responses of the bursts issued.
 * The append engine stops issuing reads and writes, waits for those in flight, releases its unused translations and sends ``EV_APPEND_DONE``.
 
 The record of a killed job waits only for ``EV_OUTPUT_DONE`` and, with new rows, ``EV_APPEND_DONE``. Q load reads and walker lookups of the job can therefore still be outstanding when the record is written. The store keeps the context busy until its Q reads return, and the fetch releases the late translations as they arrive.
@@ -633,8 +633,7 @@ After reset the contexts are empty, the job table is free, the walker has no val
 
 The engine keeps no record of transactions issued before a reset. The interface specification (section Reset) gives the procedure for resetting the engine alone.
 
-Not built yet
--------------
+Limitations
+-----------
 
-* Decoding of compressed planes. ``sk_comp_decoder`` exists but is not connected, so a compressed page fails its job with format mismatch, and the decode-error status is never raised. Compress commands do produce compressed pages.
-* The fix of finding F1 (Translation fence models, section Findings) is applied in the fetch engine only. The append engine still issues writes with an old-epoch translation that has issued before the flip.
+* STATUS.IDLE watches the AXI ports (``read_idle`` from the fetch, ``write_idle`` from the write arbiter), the descriptor reads and the job table. It does not see a block-table line read still queued inside the walker or the fetch's request slices for a job already aborted.
