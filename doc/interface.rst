@@ -773,7 +773,7 @@ The code follows the treatment of Golomb and Rice codes for geometric sources, a
 Arithmetic
 ----------
 
-ARITH_PLACEHOLDER
+The arithmetic is defined bit for bit in the companion document Arithmetic (``doc/arithmetic.rst``): number formats and FP32 rules, the adder trees, exp2, log2 and the reciprocal with their tables, FP8 conversion and quantization, the attention datapath in operation order, and the engine error bound that the accuracy tests use.
 
 Job semantics
 -------------
