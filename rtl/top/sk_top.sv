@@ -354,6 +354,18 @@ module sk_top
       .done(done.source)
   );
 
+  // Tie off the unused write side of the finalize read ports
+  assign ml_final.wr_enable = 1'b0;
+  assign ml_final.wr_ctx = '0;
+  assign ml_final.wr_row = '0;
+  assign ml_final.wr_m = '0;
+  assign ml_final.wr_l = '0;
+  assign ml_final.wr_contributed = 1'b0;
+  assign o_final.wr_enable = 1'b0;
+  assign o_final.wr_ctx = '0;
+  assign o_final.wr_addr = '0;
+  assign o_final.wr_data = '0;
+
   // Finalize and write master
   sk_finalize #(
       .LANES(LANES),
