@@ -132,7 +132,7 @@ def record_write(bench, job):
 
 
 def descriptor_arrival(bench, job):
-    """Earliest cycle at which the job's descriptor beat can have reached the engine.
+    """Earliest cycle at which the job's descriptor beat can have reached the engine, and the read that carried it.
 
     The first read of the ring slot after the doorbell is taken, because the
     slot is read again for the descriptor placed there after the ring wraps.
@@ -145,7 +145,7 @@ def descriptor_arrival(bench, job):
     ]
     assert reads, f"{job.label}: no read of its descriptor at 0x{address:x} in the bus log"
     read = min(reads, key=lambda txn: txn.issue_cycle)
-    return read.first_cycle + (address - (read.addr & ~(LINE_BYTES - 1))) // LINE_BYTES
+    return read.first_cycle + (address - (read.addr & ~(LINE_BYTES - 1))) // LINE_BYTES, read
 
 
 class FenceCheck:
@@ -156,7 +156,7 @@ class FenceCheck:
         write = record_write(bench, job)
         self.record_issue = write.issue_cycle
         self.record_done = write.done_cycle
-        self.start = descriptor_arrival(bench, job)
+        self.start, self.descriptor_read = descriptor_arrival(bench, job)
         self.window = self.record_issue - self.start
         self.problems = []
 

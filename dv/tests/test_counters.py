@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 import pytest
 
-from sk_tb.bench import Bench
+from sk_tb.bench import Bench, raw_descriptor
 from sk_tb.env import TopEnv
 from sk_tb.host import (
     IRQ_COMPLETION,
@@ -21,7 +21,6 @@ from sk_tb.host import (
     frame_shift_for,
 )
 from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
-from test_queues import raw_descriptor
 
 
 def head_dim_for_build(wanted):

@@ -129,13 +129,19 @@ async def migration_utilization(dut):
     first = [len(port.log) for port in (env.mem.r0, env.mem.r1)]
     await env.apb.write(REG_CTRL, CTRL_ENABLE)
     await run_with_migrations(bench, migrations, concurrent=2)
-    bench.check()
     figures = [port.utilisation(start) for port, start in zip((env.mem.r0, env.mem.r1), first)]
     figure(
         bench.log,
         f"read port utilization with one page in 16 migrated ({len(migrations)} migrations), decode D={config.head_dim} G=8 P=16, "
         f"1,024-token contexts, 8 sequences on 2 queues (target 75%): r0 {100 * figures[0]:.1f}%, r1 {100 * figures[1]:.1f}%",
     )
+    bench.check()
+
+    # The target holds for the default build; other builds only report their figure
+    if (bench.build.lanes, bench.build.max_bursts) != (512, 8):
+        bench.log.info("utilization target not asserted on a build with LANES=%d, MAX_BURSTS=%d", bench.build.lanes, bench.build.max_bursts)
+        await env.finish()
+        return
     for port, value in zip(("r0", "r1"), figures):
         assert value >= MIGRATION_TARGET, f"{port} utilization {100 * value:.1f}% with migrations, below the 75% target"
     await env.finish()

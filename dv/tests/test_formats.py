@@ -48,6 +48,13 @@ def compress_block(bench, seq, block, k_short=0, v_short=0, k_extra=0):
     return len(k_stream) // LINE_BYTES, len(v_stream) // LINE_BYTES
 
 
+def write_rows(bench, seq, rows):
+    """Write rows of the host view into the pages."""
+    for position in rows:
+        for plane, bits in ((0, seq.k_bits), (1, seq.v_bits)):
+            bench.host.memory.write(seq.row_address(bench.host.pages, position, plane), bits[position].tobytes())
+
+
 async def wait_jobs(bench, jobs):
     await service_until(bench, lambda: all(job.record for job in jobs), what="the records")
 
@@ -155,18 +162,14 @@ async def compressed_decode(dut):
         seq = bench.host.new_sequence(80 + slot, config)
         bench.host.fill_random(seq, 5 * config.page + 11, rng)
         bench.poison_rows(seq, seq.length, 6 * config.page)
-
-        # Make a constant and an expanding block
-        first = config.page
-        seq.k_bits[first : 2 * config.page] = to_bf16_bits(np.full((config.page, config.head_dim), 0.75))
-        spread = rng.standard_normal((config.page, config.head_dim)) * np.exp2(rng.integers(-60, 60, size=(config.page, config.head_dim)))
-        seq.v_bits[3 * config.page : 4 * config.page] = to_bf16_bits(spread)
-        for position in list(range(first, 2 * config.page)) + list(range(3 * config.page, 4 * config.page)):
-            for plane, rows in ((0, seq.k_bits), (1, seq.v_bits)):
-                bench.host.memory.write(seq.row_address(bench.host.pages, position, plane), rows[position].tobytes())
-
-        # Compress blocks 0, 1, 3 and 5
         raw_lines = config.plane_bytes() // LINE_BYTES
+
+        # Make a constant block
+        rows = range(config.page, 2 * config.page)
+        seq.k_bits[rows.start : rows.stop] = to_bf16_bits(np.full((config.page, config.head_dim), 0.75))
+        write_rows(bench, seq, rows)
+
+        # Compress blocks 0, 1, 3 and the partial block 5
         for block in (0, 1, 3, 5):
             k_lines, v_lines = compress_block(bench, seq, block)
             ratios.append((config.head_dim, block, k_lines / raw_lines, v_lines / raw_lines))
@@ -174,7 +177,18 @@ async def compressed_decode(dut):
         qtok = min(16, 64 // config.group)
         await bench.submit(slot, bench.attention(seq, slot, rng), label=f"{label} decode")
         await bench.submit(slot, bench.attention(seq, slot, rng, qtok=qtok, start=config.page + 3, end=seq.length, qpos0=seq.length - qtok), label=f"{label} prefill chunk")
-        await bench.submit((slot + 1) % 4, bench.attention(seq, slot, rng, qtok=1, start=3 * config.page + 2, end=4 * config.page - 1, qpos0=4 * config.page - 2), label=f"{label} inside the expanded block")
+
+        # Give a separate sequence a block whose V stream outgrows the raw plane
+        wide = bench.host.new_sequence(90 + slot, config)
+        bench.host.fill_random(wide, 2 * config.page, rng)
+        rows = range(config.page, 2 * config.page)
+        spread = rng.standard_normal((config.page, config.head_dim)) * np.exp2(rng.integers(-60, 60, size=(config.page, config.head_dim)))
+        wide.v_bits[rows.start : rows.stop] = to_bf16_bits(spread)
+        write_rows(bench, wide, rows)
+        k_lines, v_lines = compress_block(bench, wide, 1)
+        ratios.append((config.head_dim, 1, k_lines / raw_lines, v_lines / raw_lines))
+        inside = bench.attention(wide, slot, rng, qtok=1, start=config.page + 2, end=2 * config.page - 1, qpos0=2 * config.page - 2)
+        await bench.submit((slot + 1) % 4, inside, label=f"{label} inside a block whose V stream is {v_lines} of {raw_lines} lines")
     await bench.wait()
     bench.check()
     for head_dim, block, k_ratio, v_ratio in ratios:

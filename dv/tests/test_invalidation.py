@@ -79,7 +79,8 @@ async def invalidations_under_load(dut):
     idle_last, idle_max = await fence_counters(bench)
     idle_check = FenceCheck(bench, idle)
     problems += idle_check.problems
-    assert idle_last <= idle_check.window, f"FENCE_LAST {idle_last} exceeds the {idle_check.window} cycles from descriptor beat to record write"
+    if idle_last > idle_check.window:
+        problems.append(f"FENCE_LAST {idle_last} exceeds the {idle_check.window} cycles from descriptor beat to record write")
     figure(bench.log, f"fence latency on an idle engine: FENCE_LAST {idle_last} cycles (FENCE_MAX {idle_max}), descriptor beat to record write {idle_check.window} cycles")
 
     # Start 64-row jobs that translate ahead
@@ -147,6 +148,9 @@ async def migrations_with_held_translations(dut):
         new_reads = kv_reads_of_frame(bench, move.new, after=after.submitted)
         if not new_reads:
             problems.append(f"{after.label} never read frame {move.new} of block {move.block}")
+        before = len(kv_reads_of_frame(bench, move.old, after=long_job.submitted))
+        moved = len([txn for txn in kv_reads_of_frame(bench, move.new, after=long_job.submitted) if txn.issue_cycle < after.submitted])
+        bench.log.info("block %d: the long job read %d bursts from the old frame and %d from the new one", move.block, before, moved)
     windows = [move.fence.window for move in moves]
     figure(bench.log, f"fence latency with translations held ahead (D={config.head_dim} G=8 P=64, 64 rows): descriptor beat to record write {min(windows)} to {max(windows)} cycles")
     final_check(bench, problems, "migrations under a job holding translations")
@@ -228,14 +232,16 @@ async def invalidation_meets_walk(dut):
         await wait_record(bench, job)
         check = FenceCheck(bench, job)
         poison_frame(bench, old)
-        bench.log.info("walk %s, invalidation record issued at cycle %d, %d beats served from snapshots, %d of them stale", walk, check.record_issue, snapshot.served, snapshot.stale)
+        bench.log.info("walk %s, invalidation descriptor at cycle %d, its record issued at cycle %d", walk, check.start, check.record_issue)
         env.mem.delays.remove(delay)
         await wait_record(bench, walker)
         later = await bench.submit(0, bench.attention(seq, 0, rng, qtok=2, start=0, end=100, qpos0=98), label=f"job of sequence {sequence_id} after the invalidation")
         await wait_record(bench, later)
+        bench.log.info("%d beats served from snapshots, %d of them older than the memory", snapshot.served, snapshot.stale)
         problems += check.problems + check.check_frames(bench, [old])
-        if walk.issue_cycle >= job.submitted or check.start >= walk.done_cycle:
-            problems.append(f"the walk {walk} was not in flight when {job.label} arrived at cycle {check.start}, so the case was not produced")
+        read = check.descriptor_read
+        if not walk.issue_cycle < read.issue_cycle < walk.done_cycle:
+            problems.append(f"the walk {walk} was not in flight when the descriptor of {job.label} was read ({read}), so the case was not produced")
         if not snapshot.stale:
             problems.append("no walk returned the block-table line as it was before the remap")
         snapshot.close()

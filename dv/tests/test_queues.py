@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 import pytest
 
-from sk_tb.bench import CONTROL_READ_ID, RECORD_WRITE_ID, Bench
+from sk_tb.bench import CONTROL_READ_ID, RECORD_WRITE_ID, Bench, raw_descriptor
 from sk_tb.env import TopEnv
 from sk_tb.host import (
     CTRL_ENABLE,
@@ -18,7 +18,6 @@ from sk_tb.host import (
     REG_ERR_TAG,
     RING_WEIGHT,
     AttentionDescriptor,
-    RawDescriptor,
     SlotConfig,
     Status,
     frame_shift_for,
@@ -40,16 +39,6 @@ async def start_bench(dut, **setup_args):
     bench = Bench(env, frame_shift=frame_shift_for([SlotConfig(head_dim=256, page=64)]))
     await bench.setup(**setup_args)
     return env, bench
-
-
-def raw_descriptor(opcode, tag, words=()):
-    """Descriptor bytes with the opcode in word 0, the tag in word 1 and further words after them."""
-    data = bytearray(64)
-    data[0:4] = opcode.to_bytes(4, "little")
-    data[4:8] = tag.to_bytes(4, "little")
-    for index, word in enumerate(words, start=2):
-        data[4 * index : 4 * index + 4] = (word & 0xFFFFFFFF).to_bytes(4, "little")
-    return RawDescriptor(bytes(data), tag=tag)
 
 
 def q_read_order(bench, jobs):

@@ -48,10 +48,10 @@ async def utilization_run(dut, head_dim, group, context, label):
     first = [len(port.log) for port in (env.mem.r0, env.mem.r1)]
     await env.apb.write(REG_CTRL, CTRL_ENABLE)
     await bench.wait()
-    bench.check()
     figures = [port.utilisation(start) for port, start in zip((env.mem.r0, env.mem.r1), first)]
     beats = [sum(txn.length for txn in port.log[start:]) for port, start in zip((env.mem.r0, env.mem.r1), first)]
     figure(bench.log, f"read port utilization, {label}: r0 {100 * figures[0]:.1f}%, r1 {100 * figures[1]:.1f}% ({beats[0]} and {beats[1]} beats)")
+    bench.check()
     await env.finish()
     return figures
 
@@ -109,7 +109,6 @@ async def accuracy_against_fp64(dut):
                 entries.append((job, seq, q_bits))
             cases.append((head_dim, data, config, entries))
     await bench.wait()
-    bench.check()
 
     # Measure every case against FP64 attention on the same BF16 inputs
     failures = []
@@ -137,6 +136,7 @@ async def accuracy_against_fp64(dut):
 
     # The 2^-9 row target is missed by BF16 rounding itself, so it is reported and never asserted
     bench.log.info("2^-9 per-row target: reported only, because BF16 rounding of the exact result already misses it (%g)", TARGET_ROW_ERROR)
+    bench.check()
     assert not failures, "; ".join(failures)
     await env.finish()
 

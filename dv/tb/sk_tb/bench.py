@@ -10,6 +10,7 @@ from sk_model import SparseMemory as ModelMemory
 
 from .axi_mem import SparseMemory
 from .host import (
+    DESCRIPTOR_BYTES,
     SLOT_CFG,
     SLOT_K_INV_SCALE,
     SLOT_K_SCALE,
@@ -18,6 +19,7 @@ from .host import (
     SLOT_V_SCALE,
     SLOT_WINDOW,
     Host,
+    RawDescriptor,
     Status,
     to_bf16_bits,
 )
@@ -364,6 +366,16 @@ class Bench:
         first_read = self.query_read(job).issue_cycle
         self.log.info("%s: Q read at cycle %d, last append B of %s at cycle %d", job.label, first_read, what, last_b)
         assert first_read > last_b, f"{job.label} read its Q at cycle {first_read}, before the B of {what} at cycle {last_b}"
+
+
+def raw_descriptor(opcode, tag, words=()):
+    """Descriptor bytes with the opcode in word 0, the tag in word 1 and further words after them."""
+    data = bytearray(DESCRIPTOR_BYTES)
+    data[0:4] = opcode.to_bytes(4, "little")
+    data[4:8] = tag.to_bytes(4, "little")
+    for index, word in enumerate(words, start=2):
+        data[4 * index : 4 * index + 4] = (word & 0xFFFFFFFF).to_bytes(4, "little")
+    return RawDescriptor(bytes(data), tag=tag)
 
 
 def figure(log, text):

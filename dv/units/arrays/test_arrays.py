@@ -689,6 +689,21 @@ async def killed_jobs(dut):
 
 
 @cocotb.test()
+async def reset_state(dut):
+    """Reset leaves no score group counted as complete in either softmax tile buffer.
+
+    The count is internal to sk_softmax and a stale count does not reach its ports today, so
+    the check reads the signal itself."""
+    await start(dut)
+    counts = dut.u_softmax.u_arrive.groups_ready
+    for cycle in range(8):
+        await FallingEdge(dut.clk)
+        ready = [int(counts[buffer].value) for buffer in range(2)]
+        assert ready == [0, 0], f"cycle {cycle} after reset: complete groups per buffer {ready}"
+    log("both tile buffers hold no complete group after reset")
+
+
+@cocotb.test()
 async def throughput(dut):
     """Tile period with streams at one beat per cycle, per head dimension and group size."""
     rng = np.random.default_rng(13)
@@ -733,7 +748,7 @@ BUILDS = {
     "l64_d256": {"LANES": 64, "MAX_HEAD_DIM": 256},
     "l64_d64": {"LANES": 64, "MAX_HEAD_DIM": 64},
 }
-TESTS = ["random_jobs", "masked_rows", "killed_jobs", "throughput"]
+TESTS = ["random_jobs", "masked_rows", "killed_jobs", "throughput", "reset_state"]
 
 
 def rtl_root():

@@ -265,19 +265,26 @@ def gaussian_row(head_dim):
     return [int(bits) for bits in values.view(np.uint32) >> 16]
 
 
-def compress_block(job, block):
+def spread_row(head_dim):
+    """BF16 bits of values with exponents spread so wide that the stream outgrows the raw plane."""
+    values = np.array([random.gauss(0.0, 1.0) * 2.0 ** random.randint(-60, 60) for _ in range(head_dim)], dtype=np.float32)
+    return [int(bits) for bits in values.view(np.uint32) >> 16]
+
+
+def compress_block(job, block, expand=False):
     """Refill a block with compressible values, with NaN and infinity patterns in the rows that
     must not show, and store it compressed unless the stream would be longer than the raw plane,
-    which the compress command never writes."""
+    which the compress command never writes. An expanded block is stored compressed anyway, as a
+    host may write it."""
     for token in range(job.page):
         pos = block * job.page + token
-        row = gaussian_row(job.head_dim)
+        row = spread_row(job.head_dim) if expand else gaussian_row(job.head_dim)
         if not (job.start <= pos < job.end) or job.forwarded(pos):
             for _ in range(2):
                 row[random.randrange(job.head_dim)] = random.choice(BF16_SPECIALS)
         job.pages[block][token] = row
     plane = np.array(job.pages[block], dtype=np.uint16).ravel()
-    if len(codec.encode_plane(plane)) <= 2 * plane.size:
+    if expand or len(codec.encode_plane(plane)) <= 2 * plane.size:
         job.comp_blocks.add(block)
 
 
@@ -629,13 +636,16 @@ async def errors_and_kill(dut):
 @cocotb.test()
 async def compressed_planes(dut):
     """Compressed planes among BF16 planes decode like BF16 ones, with ranges that start and end
-    mid-page, forwarded rows, cut streams, kills inside a compressed plane and backpressure."""
+    mid-page, forwarded rows, streams longer than the raw plane, cut streams, kills inside a
+    compressed plane and backpressure."""
     random.seed(int(os.environ.get("SK_SEED", "11")) + 3)
     max_head_dim = int(dut.MAX_HEAD_DIM.value)
     jobs = []
     for number in range(40):
         job = make_job(number, max_head_dim, compressed=0.7)
         blocks = sorted(job.comp_blocks)
+        if blocks and number % 5 == 2:
+            compress_block(job, random.choice(blocks), expand=True)
         if blocks and number % 5 == 3:
             cut_stream(job, random.choice(blocks))
         elif blocks and number % 5 == 4:

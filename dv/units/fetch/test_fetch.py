@@ -116,9 +116,8 @@ class Job:
             low = max(self.start, block * self.page_tokens) - block * self.page_tokens
             high = min(self.end, (block + 1) * self.page_tokens) - block * self.page_tokens
             lines = k_lines if plane == 0 else v_lines
-            raw_beats = self.page_tokens * self.head_dim * 2 // 64
             if fmt == FORMAT_COMPRESSED:
-                first, count = 0, min(max(lines, 1), raw_beats)
+                first, count = 0, max(lines, 1)
             else:
                 token_beats = self.head_dim * (1 if fmt == FORMAT_FP8 else 2) // 64
                 first, count = low * token_beats, (high - low) * token_beats
