@@ -114,8 +114,8 @@ clean:
 # Synthesis on ASAP7 at 360 MHz, one run per unit, then the whole top
 SYNTH_UNITS := sk_regs sk_queue_mgr sk_bt_walker sk_kv_fetch sk_page_decoder sk_comp_decoder \
 	sk_qo_store sk_score_array sk_softmax sk_value_array sk_finalize sk_append_copy \
-	sk_fp32_add sk_fp32_mul sk_fp32_max sk_fp32_add_tree sk_bf16_mul sk_p16_mul \
-	sk_bf16_round sk_p16_round sk_exp2 sk_log2 sk_recip sk_fp8_to_bf16 sk_fp8_quant
+	sk_fp32_add sk_fp32_mul sk_fp32_max sk_fp32_add_tree sk_bf16_mul \
+	sk_bf16_round sk_exp2 sk_log2 sk_recip sk_fp8_to_bf16 sk_fp8_quant
 SYNTH_JOBS ?= 3
 SYNTH_TOP_PARAMS ?= LANES=128
 

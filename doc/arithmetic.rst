@@ -80,7 +80,7 @@ Operations
      - Product of two BF16 values as FP32. It is exact apart from flush and
        overflow.
    * - ``p16_mul(p, v)``
-     - ``sk_p16_mul``
+     - ``sk_bf16_mul #(A_WIDTH(32))``
      - Product of a P16 value ``p``, held as FP32, and a BF16 value ``v``,
        exact apart from flush and overflow. The low 8 fraction bits of ``p``
        are ignored for numbers, but a NaN is recognized from all 23 fraction
@@ -92,7 +92,7 @@ Operations
        gives zero of its sign. Because subnormal inputs are read as zero, no
        result can fall into the BF16 subnormal range.
    * - ``p16(x)``
-     - ``sk_p16_round``
+     - ``sk_bf16_round #(OUT_WIDTH(32))``
      - FP32 to P16, nearest even to 16 significant bits, with the same rules
        as ``bf16_rne``. NaN gives 0x7FC00000.
    * - ``treeN(x0 .. xN-1)``
@@ -361,8 +361,9 @@ stall. It takes ``clk`` and the synchronous active-low reset ``rst_n``,
 accepts an operand set in every cycle that ``in_valid`` is high, and raises
 ``out_valid`` with the result exactly ``LATENCY`` cycles later. Each module
 exports ``LATENCY`` as a local parameter of its header. Only the valid
-pipeline is reset, so ``out_result`` holds stale data while ``out_valid`` is
-low. The types ``fp32_t``, ``bf16_t`` and ``e4m3_t`` come from
+pipeline is reset. Every data register loads only when the valid of its stage
+is high, so an idle cell does not toggle, and ``out_result`` holds the last
+result while ``out_valid`` is low. The types ``fp32_t``, ``bf16_t`` and ``e4m3_t`` come from
 ``sk_arith_pkg``. Align side data with ``sk_delay``.
 
 .. list-table::
@@ -385,10 +386,10 @@ low. The types ``fp32_t``, ``bf16_t`` and ``e4m3_t`` come from
      - ``out_result`` (``fp32_t``)
      - 1
    * - ``sk_bf16_mul``
-     - ``in_a``, ``in_b`` (``bf16_t``)
+     - ``in_a`` (``bf16_t``), ``in_b`` (``bf16_t``)
      - ``out_result`` (``fp32_t``)
      - 1
-   * - ``sk_p16_mul``
+   * - ``sk_bf16_mul #(A_WIDTH(32))``
      - ``in_a`` (``fp32_t``, P16), ``in_b`` (``bf16_t``)
      - ``out_result`` (``fp32_t``)
      - 1
@@ -400,9 +401,9 @@ low. The types ``fp32_t``, ``bf16_t`` and ``e4m3_t`` come from
      - ``in_a`` (``fp32_t``)
      - ``out_result`` (``bf16_t``)
      - 1
-   * - ``sk_p16_round``
+   * - ``sk_bf16_round #(OUT_WIDTH(32))``
      - ``in_a`` (``fp32_t``)
-     - ``out_result`` (``fp32_t``)
+     - ``out_result`` (``fp32_t``, P16)
      - 1
    * - ``sk_exp2``
      - ``in_a`` (``fp32_t``)
@@ -470,6 +471,11 @@ operand of at most 16 bits, so its partial-product tree is no deeper than a
    * - one-stage cells
      - an 8 x 8 or 16 x 8 product, or one rounding increment of at most
        23 bits.
+
+Stages 2 to 5 of ``sk_exp2`` and stages 1 to 4 of ``sk_log2`` are one
+module, ``sk_arith_poly``, which takes the table entry and the remainder and
+returns ``base + ((slope +/- curve term) x remainder)`` with the widths and
+shifts that each function gives it.
 
 Verification
 ------------

@@ -3,10 +3,12 @@
 module sk_arith_valid_pipe #(
     parameter int DEPTH = 2
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic in_valid,
-    output logic out_valid
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    // Load enable of each data stage, the first one is in_valid
+    output logic [DEPTH-1:0] stage_load,
+    output logic             out_valid
 );
 
   logic [DEPTH-1:0] stage_valid;
@@ -19,6 +21,7 @@ module sk_arith_valid_pipe #(
     end
   end
 
-  assign out_valid = stage_valid[DEPTH-1];
+  assign stage_load = DEPTH'({stage_valid, in_valid});
+  assign out_valid  = stage_valid[DEPTH-1];
 
 endmodule

@@ -3,20 +3,31 @@
 module sk_bf16_mul
   import sk_arith_pkg::*;
 #(
+    // A 32-bit first operand is a P16 value in an FP32 word
+    parameter  int A_WIDTH = BF16_WIDTH,
     localparam int LATENCY = 1
 ) (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  logic  in_valid,
-    input  bf16_t in_a,
-    input  bf16_t in_b,
-    output logic  out_valid,
-    output fp32_t out_result
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                in_valid,
+    input  logic  [A_WIDTH-1:0] in_a,
+    input  bf16_t               in_b,
+    output logic                out_valid,
+    output fp32_t               out_result
 );
 
-  localparam int PRODUCT_WIDTH = 2 * BF16_SIG_WIDTH;
+  localparam int A_FRAC_WIDTH = A_WIDTH - 1 - FP32_EXP_WIDTH;
+  localparam int A_KEPT_WIDTH = (A_WIDTH == FP32_WIDTH) ? P16_FRAC_WIDTH : BF16_FRAC_WIDTH;
+  localparam int PRODUCT_WIDTH = A_KEPT_WIDTH + 1 + BF16_SIG_WIDTH;
   localparam int EXP_CALC_WIDTH = FP32_EXP_WIDTH + 2;
 
+  if ((A_WIDTH != BF16_WIDTH) && (A_WIDTH != FP32_WIDTH)) begin : g_width_check
+    $error("sk_bf16_mul A_WIDTH must be 16 or 32");
+  end
+
+  logic a_sign;
+  logic [FP32_EXP_WIDTH-1:0] a_exponent;
+  logic [A_FRAC_WIDTH-1:0] a_fraction;
   fp_class_e a_class;
   fp_class_e b_class;
   logic sign;
@@ -24,20 +35,29 @@ module sk_bf16_mul
   logic [EXP_CALC_WIDTH-1:0] product_exp;
   logic [FP32_FRAC_WIDTH-1:0] fraction;
   fp32_t result;
+  logic [LATENCY-1:0] stage_load;
+
+  // Classify on the whole fraction
+  always_comb begin
+    {a_sign, a_exponent, a_fraction} = in_a;
+    a_class = (a_exponent == '0) ? CLASS_ZERO :
+        (a_exponent != FP32_EXP_MAX) ? CLASS_NORMAL :
+        (a_fraction == '0) ? CLASS_INF : CLASS_NAN;
+    b_class = bf16_class(in_b.exponent, in_b.fraction);
+  end
 
   // Multiply significands, the product fits FP32 exactly
+  // Fraction bits of a P16 operand below its 15 kept bits are not read.
   always_comb begin
-    a_class = bf16_class(in_a.exponent, in_a.fraction);
-    b_class = bf16_class(in_b.exponent, in_b.fraction);
-    sign = in_a.sign ^ in_b.sign;
-    product = {1'b1, in_a.fraction} * {1'b1, in_b.fraction};
-    product_exp = EXP_CALC_WIDTH'(in_a.exponent) + EXP_CALC_WIDTH'(in_b.exponent) -
+    sign = a_sign ^ in_b.sign;
+    product = {1'b1, a_fraction[A_FRAC_WIDTH-1-:A_KEPT_WIDTH]} * {1'b1, in_b.fraction};
+    product_exp = EXP_CALC_WIDTH'(a_exponent) + EXP_CALC_WIDTH'(in_b.exponent) -
         EXP_CALC_WIDTH'(FP32_BIAS);
     if (product[PRODUCT_WIDTH-1]) begin
-      fraction = {product[PRODUCT_WIDTH-2:0], {(FP32_FRAC_WIDTH - PRODUCT_WIDTH + 1) {1'b0}}};
+      fraction = FP32_FRAC_WIDTH'(product[PRODUCT_WIDTH-2:0]) << (FP32_SIG_WIDTH - PRODUCT_WIDTH);
       product_exp = product_exp + 1'b1;
     end else begin
-      fraction = {product[PRODUCT_WIDTH-3:0], {(FP32_FRAC_WIDTH - PRODUCT_WIDTH + 2) {1'b0}}};
+      fraction = FP32_FRAC_WIDTH'(product[PRODUCT_WIDTH-3:0]) << (FP32_SIG_WIDTH - PRODUCT_WIDTH + 1);
     end
   end
 
@@ -61,7 +81,9 @@ module sk_bf16_mul
   end
 
   always_ff @(posedge clk) begin
-    out_result <= result;
+    if (stage_load[0]) begin
+      out_result <= result;
+    end
   end
 
   sk_arith_valid_pipe #(
@@ -70,6 +92,7 @@ module sk_bf16_mul
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(in_valid),
+      .stage_load(stage_load),
       .out_valid(out_valid)
   );
 

@@ -3,7 +3,10 @@
 module sk_exp2
   import sk_arith_pkg::*;
 #(
+    // Read by users and by the bound checker
+    /* verilator lint_off UNUSEDPARAM */
     localparam int LATENCY = 6
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic  clk,
     input  logic  rst_n,
@@ -30,12 +33,8 @@ module sk_exp2
   localparam int SLOPE_WIDTH = 23;
   localparam int CURVE_WIDTH = 13;
   localparam int CURVE_REMAINDER_SHIFT = 5;
-  localparam int CURVE_REMAINDER_WIDTH = REMAINDER_WIDTH - CURVE_REMAINDER_SHIFT;
-  localparam int CURVE_TERM_WIDTH = CURVE_WIDTH + CURVE_REMAINDER_WIDTH;
   localparam int CURVE_TERM_SHIFT = 10;
-  localparam int PRODUCT_WIDTH = REMAINDER_WIDTH + SLOPE_WIDTH;
   localparam int POLY_SHIFT = 19;
-  localparam int POLY_WIDTH = PRODUCT_WIDTH - POLY_SHIFT;
   localparam int ROUND_DROP = BASE_WIDTH - FP32_SIG_WIDTH;
   localparam int EXP_CALC_WIDTH = FP32_EXP_WIDTH + 2;
 
@@ -45,6 +44,8 @@ module sk_exp2
     SPECIAL_INF,
     SPECIAL_NAN
   } special_e;
+
+  localparam int SIDE_WIDTH = INTEGER_WIDTH + $bits(special_e);
 
   // Convert to fixed point, truncating the magnitude
   fp_class_e in_class;
@@ -68,18 +69,42 @@ module sk_exp2
     end
   end
 
+  // Register the argument
+  logic fixed_valid;
   logic [FIXED_WIDTH-1:0] s1_fixed;
   special_e s1_special;
+  logic fixed_load;
 
   always_ff @(posedge clk) begin
-    s1_fixed   <= fixed;
-    s1_special <= in_special;
+    if (fixed_load) begin
+      s1_fixed   <= fixed;
+      s1_special <= in_special;
+    end
   end
 
-  // Look up the table and form the curve term
-  logic [ BASE_WIDTH-1:0] table_base;
+  sk_arith_valid_pipe #(
+      .DEPTH(1)
+  ) u_fixed_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .stage_load(fixed_load),
+      .out_valid(fixed_valid)
+  );
+
+  // Look up the table and evaluate the polynomial
+  logic [BASE_WIDTH-1:0] table_base;
   logic [SLOPE_WIDTH-1:0] table_slope;
   logic [CURVE_WIDTH-1:0] table_curve;
+  logic poly_valid;
+  // The hidden bit of the sum is always set and is not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BASE_WIDTH-1:0] poly_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SIDE_WIDTH-1:0] poly_side;
+  logic [INTEGER_WIDTH-1:0] sum_integer;
+  logic [BASE_WIDTH-2:0] sum_mantissa;
+  special_e sum_special;
 
   sk_exp2_table u_table (
       .index(s1_fixed[FIXED_FRAC_WIDTH-1-:INDEX_WIDTH]),
@@ -88,70 +113,34 @@ module sk_exp2
       .curve(table_curve)
   );
 
-  // Products are truncated, so their low bits are never read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CURVE_TERM_WIDTH-1:0] curve_product;
-  logic [PRODUCT_WIDTH-1:0] poly_product;
-  /* verilator lint_on UNUSEDSIGNAL */
+  sk_arith_poly #(
+      .BASE_WIDTH           (BASE_WIDTH),
+      .SLOPE_WIDTH          (SLOPE_WIDTH),
+      .CURVE_WIDTH          (CURVE_WIDTH),
+      .REMAINDER_WIDTH      (REMAINDER_WIDTH),
+      .CURVE_REMAINDER_SHIFT(CURVE_REMAINDER_SHIFT),
+      .CURVE_TERM_SHIFT     (CURVE_TERM_SHIFT),
+      .POLY_SHIFT           (POLY_SHIFT),
+      .CURVE_SUBTRACT       (1'b0),
+      .SIDE_WIDTH           (SIDE_WIDTH)
+  ) u_poly (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (fixed_valid),
+      .in_base     (table_base),
+      .in_slope    (table_slope),
+      .in_curve    (table_curve),
+      .in_remainder(s1_fixed[REMAINDER_WIDTH-1:0]),
+      .in_side     ({s1_fixed[FIXED_WIDTH-1-:INTEGER_WIDTH], s1_special}),
+      .out_valid   (poly_valid),
+      .out_sum     (poly_sum),
+      .out_side    (poly_side)
+  );
 
-  assign curve_product = table_curve * s1_fixed[REMAINDER_WIDTH-1:CURVE_REMAINDER_SHIFT];
-
-  logic [INTEGER_WIDTH-1:0] s2_integer;
-  logic [REMAINDER_WIDTH-1:0] s2_remainder;
-  logic [BASE_WIDTH-1:0] s2_base;
-  logic [SLOPE_WIDTH-1:0] s2_slope;
-  logic [CURVE_TERM_WIDTH-CURVE_TERM_SHIFT-1:0] s2_curve_term;
-  special_e s2_special;
-
-  always_ff @(posedge clk) begin
-    s2_integer    <= s1_fixed[FIXED_WIDTH-1-:INTEGER_WIDTH];
-    s2_remainder  <= s1_fixed[REMAINDER_WIDTH-1:0];
-    s2_base       <= table_base;
-    s2_slope      <= table_slope;
-    s2_curve_term <= curve_product[CURVE_TERM_WIDTH-1:CURVE_TERM_SHIFT];
-    s2_special    <= s1_special;
-  end
-
-  // Add the curve term to the slope
-  logic [INTEGER_WIDTH-1:0] s3_integer;
-  logic [REMAINDER_WIDTH-1:0] s3_remainder;
-  logic [BASE_WIDTH-1:0] s3_base;
-  logic [SLOPE_WIDTH-1:0] s3_slope;
-  special_e s3_special;
-
-  always_ff @(posedge clk) begin
-    s3_integer   <= s2_integer;
-    s3_remainder <= s2_remainder;
-    s3_base      <= s2_base;
-    s3_slope     <= s2_slope + SLOPE_WIDTH'(s2_curve_term);
-    s3_special   <= s2_special;
-  end
-
-  // Multiply by the remainder
-  logic [INTEGER_WIDTH-1:0] s4_integer;
-  logic [BASE_WIDTH-1:0] s4_base;
-  logic [POLY_WIDTH-1:0] s4_poly;
-  special_e s4_special;
-
-  assign poly_product = s3_remainder * s3_slope;
-
-  always_ff @(posedge clk) begin
-    s4_integer <= s3_integer;
-    s4_base    <= s3_base;
-    s4_poly    <= poly_product[PRODUCT_WIDTH-1:POLY_SHIFT];
-    s4_special <= s3_special;
-  end
-
-  // Add the table base, whose hidden bit is always set and is not kept
-  logic [INTEGER_WIDTH-1:0] s5_integer;
-  logic [BASE_WIDTH-2:0] s5_mantissa;
-  special_e s5_special;
-
-  always_ff @(posedge clk) begin
-    s5_integer  <= s4_integer;
-    s5_mantissa <= (BASE_WIDTH - 1)'(s4_base + BASE_WIDTH'(s4_poly));
-    s5_special  <= s4_special;
-  end
+  // Split the sum and side data
+  assign sum_mantissa = poly_sum[BASE_WIDTH-2:0];
+  assign sum_integer  = poly_side[SIDE_WIDTH-1-:INTEGER_WIDTH];
+  assign sum_special  = special_e'(poly_side[$bits(special_e)-1:0]);
 
   // Round to nearest even and pack
   // The mantissa stays at or below 2 - 2^-22, so rounding never carries, and the
@@ -163,11 +152,11 @@ module sk_exp2
   fp32_t result;
 
   always_comb begin
-    kept_fraction = s5_mantissa[BASE_WIDTH-2-:FP32_FRAC_WIDTH];
-    round_up = s5_mantissa[ROUND_DROP-1] & ((|s5_mantissa[ROUND_DROP-2:0]) | kept_fraction[0]);
+    kept_fraction = sum_mantissa[BASE_WIDTH-2-:FP32_FRAC_WIDTH];
+    round_up = sum_mantissa[ROUND_DROP-1] & ((|sum_mantissa[ROUND_DROP-2:0]) | kept_fraction[0]);
     rounded_fraction = kept_fraction + FP32_FRAC_WIDTH'(round_up);
-    result_exp = EXP_CALC_WIDTH'($signed(s5_integer)) + EXP_CALC_WIDTH'(FP32_BIAS);
-    case (s5_special)
+    result_exp = EXP_CALC_WIDTH'($signed(sum_integer)) + EXP_CALC_WIDTH'(FP32_BIAS);
+    case (sum_special)
       SPECIAL_NAN:  result = FP32_QNAN;
       SPECIAL_INF:  result = fp32_inf(1'b0);
       SPECIAL_ZERO: result = fp32_zero(1'b0);
@@ -181,16 +170,21 @@ module sk_exp2
     endcase
   end
 
+  logic result_load;
+
   always_ff @(posedge clk) begin
-    out_result <= result;
+    if (result_load) begin
+      out_result <= result;
+    end
   end
 
   sk_arith_valid_pipe #(
-      .DEPTH(LATENCY)
-  ) u_valid_pipe (
+      .DEPTH(1)
+  ) u_result_valid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(in_valid),
+      .in_valid(poly_valid),
+      .stage_load(result_load),
       .out_valid(out_valid)
   );
 

@@ -20,6 +20,8 @@ module sk_fp32_add
   localparam int SHIFT_WIDTH = $clog2(ALIGN_WIDTH + 1);
   localparam int EXP_CALC_WIDTH = FP32_EXP_WIDTH + 2;
 
+  logic [LATENCY-1:0] stage_load;
+
   fp_class_e a_class;
   fp_class_e b_class;
   logic [FP32_SIG_WIDTH-1:0] a_sig;
@@ -111,13 +113,15 @@ module sk_fp32_add
   logic s1_inf_sign;
 
   always_ff @(posedge clk) begin
-    s1_magnitude <= magnitude;
-    s1_exp       <= big_exp;
-    s1_sign      <= result_sign;
-    s1_zero_sign <= in_a.sign & in_b.sign;
-    s1_nan       <= nan_result;
-    s1_inf       <= inf_result;
-    s1_inf_sign  <= inf_sign;
+    if (stage_load[0]) begin
+      s1_magnitude <= magnitude;
+      s1_exp       <= big_exp;
+      s1_sign      <= result_sign;
+      s1_zero_sign <= in_a.sign & in_b.sign;
+      s1_nan       <= nan_result;
+      s1_inf       <= inf_result;
+      s1_inf_sign  <= inf_sign;
+    end
   end
 
   // Normalize a cancellation on the near path
@@ -201,7 +205,9 @@ module sk_fp32_add
   end
 
   always_ff @(posedge clk) begin
-    out_result <= result;
+    if (stage_load[1]) begin
+      out_result <= result;
+    end
   end
 
   sk_arith_valid_pipe #(
@@ -210,6 +216,7 @@ module sk_fp32_add
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(in_valid),
+      .stage_load(stage_load),
       .out_valid(out_valid)
   );
 

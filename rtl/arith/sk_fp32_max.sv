@@ -21,6 +21,7 @@ module sk_fp32_max
   logic [FP32_WIDTH-1:0] a_key;
   logic [FP32_WIDTH-1:0] b_key;
   fp32_t result;
+  logic [LATENCY-1:0] stage_load;
 
   // Read subnormals as zero of the same sign
   always_comb begin
@@ -43,7 +44,9 @@ module sk_fp32_max
   end
 
   always_ff @(posedge clk) begin
-    out_result <= result;
+    if (stage_load[0]) begin
+      out_result <= result;
+    end
   end
 
   sk_arith_valid_pipe #(
@@ -52,6 +55,7 @@ module sk_fp32_max
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(in_valid),
+      .stage_load(stage_load),
       .out_valid(out_valid)
   );
 

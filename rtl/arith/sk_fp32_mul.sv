@@ -19,6 +19,8 @@ module sk_fp32_mul
   localparam int PARTIAL_WIDTH = FP32_SIG_WIDTH + HALF_WIDTH;
   localparam int EXP_CALC_WIDTH = FP32_EXP_WIDTH + 2;
 
+  logic [LATENCY-1:0] stage_load;
+
   fp_class_e a_class;
   fp_class_e b_class;
   logic [FP32_SIG_WIDTH-1:0] a_sig;
@@ -44,16 +46,18 @@ module sk_fp32_mul
   logic s1_zero;
 
   always_ff @(posedge clk) begin
-    s1_partial_low <= a_sig * b_sig[HALF_WIDTH-1:0];
-    s1_partial_high <= a_sig * b_sig[FP32_SIG_WIDTH-1:HALF_WIDTH];
-    s1_exp <= EXP_CALC_WIDTH'(in_a.exponent) + EXP_CALC_WIDTH'(in_b.exponent) -
-        EXP_CALC_WIDTH'(FP32_BIAS);
-    s1_sign <= in_a.sign ^ in_b.sign;
-    s1_nan <= (a_class == CLASS_NAN) || (b_class == CLASS_NAN) ||
-        ((a_class == CLASS_INF) && (b_class == CLASS_ZERO)) ||
-        ((a_class == CLASS_ZERO) && (b_class == CLASS_INF));
-    s1_inf <= (a_class == CLASS_INF) || (b_class == CLASS_INF);
-    s1_zero <= (a_class == CLASS_ZERO) || (b_class == CLASS_ZERO);
+    if (stage_load[0]) begin
+      s1_partial_low <= a_sig * b_sig[HALF_WIDTH-1:0];
+      s1_partial_high <= a_sig * b_sig[FP32_SIG_WIDTH-1:HALF_WIDTH];
+      s1_exp <= EXP_CALC_WIDTH'(in_a.exponent) + EXP_CALC_WIDTH'(in_b.exponent) -
+          EXP_CALC_WIDTH'(FP32_BIAS);
+      s1_sign <= in_a.sign ^ in_b.sign;
+      s1_nan <= (a_class == CLASS_NAN) || (b_class == CLASS_NAN) ||
+          ((a_class == CLASS_INF) && (b_class == CLASS_ZERO)) ||
+          ((a_class == CLASS_ZERO) && (b_class == CLASS_INF));
+      s1_inf <= (a_class == CLASS_INF) || (b_class == CLASS_INF);
+      s1_zero <= (a_class == CLASS_ZERO) || (b_class == CLASS_ZERO);
+    end
   end
 
   // Sum the partial products and normalize the product in [1, 4)
@@ -104,7 +108,9 @@ module sk_fp32_mul
   end
 
   always_ff @(posedge clk) begin
-    out_result <= result;
+    if (stage_load[1]) begin
+      out_result <= result;
+    end
   end
 
   sk_arith_valid_pipe #(
@@ -113,6 +119,7 @@ module sk_fp32_mul
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(in_valid),
+      .stage_load(stage_load),
       .out_valid(out_valid)
   );
 

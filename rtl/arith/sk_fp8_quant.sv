@@ -20,6 +20,8 @@ module sk_fp8_quant
   localparam int E4M3_MAG_WIDTH = E4M3_WIDTH - 1;
   localparam int SUBNORMAL_SHIFT_WIDTH = 3;
 
+  logic [LATENCY-1:0] stage_load;
+
   // Lowest FP32 exponent of an E4M3 normal, and first one that saturates
   localparam logic [FP32_EXP_WIDTH-1:0] NORMAL_MIN_EXP = FP32_EXP_WIDTH'(FP32_BIAS - E4M3_BIAS + 1);
   localparam logic [FP32_EXP_WIDTH-1:0] SATURATE_EXP = FP32_EXP_WIDTH'(FP32_BIAS + 9);
@@ -41,15 +43,17 @@ module sk_fp8_quant
   logic s1_zero;
 
   always_ff @(posedge clk) begin
-    s1_sign <= in_value.sign ^ in_scale.sign;
-    s1_product <= {1'b1, in_value.fraction} * {1'b1, in_scale.fraction};
-    s1_exp <= EXP_CALC_WIDTH'(in_value.exponent) + EXP_CALC_WIDTH'(in_scale.exponent) -
-        EXP_CALC_WIDTH'(FP32_BIAS);
-    s1_nan <= (value_class == CLASS_NAN) || (scale_class == CLASS_NAN) ||
-        ((value_class == CLASS_INF) && (scale_class == CLASS_ZERO)) ||
-        ((value_class == CLASS_ZERO) && (scale_class == CLASS_INF));
-    s1_inf <= (value_class == CLASS_INF) || (scale_class == CLASS_INF);
-    s1_zero <= (value_class == CLASS_ZERO) || (scale_class == CLASS_ZERO);
+    if (stage_load[0]) begin
+      s1_sign <= in_value.sign ^ in_scale.sign;
+      s1_product <= {1'b1, in_value.fraction} * {1'b1, in_scale.fraction};
+      s1_exp <= EXP_CALC_WIDTH'(in_value.exponent) + EXP_CALC_WIDTH'(in_scale.exponent) -
+          EXP_CALC_WIDTH'(FP32_BIAS);
+      s1_nan <= (value_class == CLASS_NAN) || (scale_class == CLASS_NAN) ||
+          ((value_class == CLASS_INF) && (scale_class == CLASS_ZERO)) ||
+          ((value_class == CLASS_ZERO) && (scale_class == CLASS_INF));
+      s1_inf <= (value_class == CLASS_INF) || (scale_class == CLASS_INF);
+      s1_zero <= (value_class == CLASS_ZERO) || (scale_class == CLASS_ZERO);
+    end
   end
 
   // Round the product to FP32
@@ -149,7 +153,9 @@ module sk_fp8_quant
   end
 
   always_ff @(posedge clk) begin
-    out_code <= code;
+    if (stage_load[1]) begin
+      out_code <= code;
+    end
   end
 
   sk_arith_valid_pipe #(
@@ -158,6 +164,7 @@ module sk_fp8_quant
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(in_valid),
+      .stage_load(stage_load),
       .out_valid(out_valid)
   );
 

@@ -3,7 +3,10 @@
 module sk_log2
   import sk_arith_pkg::*;
 #(
+    // Read by users and by the bound checker
+    /* verilator lint_off UNUSEDPARAM */
     localparam int LATENCY = 6
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic  clk,
     input  logic  rst_n,
@@ -22,12 +25,8 @@ module sk_log2
   localparam int SLOPE_WIDTH = 22;
   localparam int CURVE_WIDTH = 13;
   localparam int CURVE_REMAINDER_SHIFT = 4;
-  localparam int CURVE_REMAINDER_WIDTH = REMAINDER_WIDTH - CURVE_REMAINDER_SHIFT;
-  localparam int CURVE_TERM_WIDTH = CURVE_WIDTH + CURVE_REMAINDER_WIDTH;
   localparam int CURVE_TERM_SHIFT = 11;
-  localparam int PRODUCT_WIDTH = SLOPE_WIDTH + REMAINDER_WIDTH;
   localparam int POLY_SHIFT = 14;
-  localparam int POLY_WIDTH = PRODUCT_WIDTH - POLY_SHIFT;
 
   // Fixed-point result: 7 integer and 30 fraction bits
   localparam int FIXED_WIDTH = INTEGER_WIDTH + OFFSET_WIDTH;
@@ -44,18 +43,15 @@ module sk_log2
     SPECIAL_NAN
   } special_e;
 
-  // Classify, look up the table and form the curve term
+  localparam int SIDE_WIDTH = INTEGER_WIDTH + $bits(special_e);
+  logic [1:0] stage_load;
+
+  // Classify and look up the table
   fp_class_e in_class;
   special_e in_special;
   logic [OFFSET_WIDTH-1:0] table_offset;
   logic [SLOPE_WIDTH-1:0] table_slope;
   logic [CURVE_WIDTH-1:0] table_curve;
-
-  // Products are truncated, so their low bits are never read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CURVE_TERM_WIDTH-1:0] curve_product;
-  logic [PRODUCT_WIDTH-1:0] poly_product;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     in_class = fp32_class(in_a.exponent, in_a.fraction);
@@ -79,62 +75,39 @@ module sk_log2
       .curve (table_curve)
   );
 
-  assign curve_product = table_curve * in_a.fraction[REMAINDER_WIDTH-1:CURVE_REMAINDER_SHIFT];
-
-  logic [INTEGER_WIDTH-1:0] s1_integer;
-  logic [REMAINDER_WIDTH-1:0] s1_remainder;
-  logic [OFFSET_WIDTH-1:0] s1_offset;
-  logic [SLOPE_WIDTH-1:0] s1_slope;
-  logic [CURVE_TERM_WIDTH-CURVE_TERM_SHIFT-1:0] s1_curve_term;
-  special_e s1_special;
-
-  always_ff @(posedge clk) begin
-    s1_integer    <= INTEGER_WIDTH'(in_a.exponent - FP32_EXP_WIDTH'(FP32_BIAS));
-    s1_remainder  <= in_a.fraction[REMAINDER_WIDTH-1:0];
-    s1_offset     <= table_offset;
-    s1_slope      <= table_slope;
-    s1_curve_term <= curve_product[CURVE_TERM_WIDTH-1:CURVE_TERM_SHIFT];
-    s1_special    <= in_special;
-  end
-
-  // Subtract the curve term from the slope
-  logic [INTEGER_WIDTH-1:0] s2_integer;
-  logic [REMAINDER_WIDTH-1:0] s2_remainder;
-  logic [OFFSET_WIDTH-1:0] s2_offset;
-  logic [SLOPE_WIDTH-1:0] s2_slope;
-  special_e s2_special;
-
-  always_ff @(posedge clk) begin
-    s2_integer   <= s1_integer;
-    s2_remainder <= s1_remainder;
-    s2_offset    <= s1_offset;
-    s2_slope     <= s1_slope - SLOPE_WIDTH'(s1_curve_term);
-    s2_special   <= s1_special;
-  end
-
-  // Multiply by the remainder
-  logic [INTEGER_WIDTH-1:0] s3_integer;
-  logic [OFFSET_WIDTH-1:0] s3_offset;
-  logic [POLY_WIDTH-1:0] s3_poly;
-  special_e s3_special;
-
-  assign poly_product = s2_slope * s2_remainder;
-
-  always_ff @(posedge clk) begin
-    s3_integer <= s2_integer;
-    s3_offset  <= s2_offset;
-    s3_poly    <= poly_product[PRODUCT_WIDTH-1:POLY_SHIFT];
-    s3_special <= s2_special;
-  end
-
-  // Add the table offset below the integer part
+  // Evaluate the polynomial below the integer part
+  logic poly_valid;
+  logic [OFFSET_WIDTH-1:0] poly_sum;
+  logic [SIDE_WIDTH-1:0] poly_side;
   logic [FIXED_WIDTH-1:0] s4_fixed;
   special_e s4_special;
 
-  always_ff @(posedge clk) begin
-    s4_fixed   <= {s3_integer, s3_offset + OFFSET_WIDTH'(s3_poly)};
-    s4_special <= s3_special;
-  end
+  sk_arith_poly #(
+      .BASE_WIDTH           (OFFSET_WIDTH),
+      .SLOPE_WIDTH          (SLOPE_WIDTH),
+      .CURVE_WIDTH          (CURVE_WIDTH),
+      .REMAINDER_WIDTH      (REMAINDER_WIDTH),
+      .CURVE_REMAINDER_SHIFT(CURVE_REMAINDER_SHIFT),
+      .CURVE_TERM_SHIFT     (CURVE_TERM_SHIFT),
+      .POLY_SHIFT           (POLY_SHIFT),
+      .CURVE_SUBTRACT       (1'b1),
+      .SIDE_WIDTH           (SIDE_WIDTH)
+  ) u_poly (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (in_valid),
+      .in_base     (table_offset),
+      .in_slope    (table_slope),
+      .in_curve    (table_curve),
+      .in_remainder(in_a.fraction[REMAINDER_WIDTH-1:0]),
+      .in_side     ({INTEGER_WIDTH'(in_a.exponent - FP32_EXP_WIDTH'(FP32_BIAS)), in_special}),
+      .out_valid   (poly_valid),
+      .out_sum     (poly_sum),
+      .out_side    (poly_side)
+  );
+
+  assign s4_fixed   = {poly_side[SIDE_WIDTH-1-:INTEGER_WIDTH], poly_sum};
+  assign s4_special = special_e'(poly_side[$bits(special_e)-1:0]);
 
   // Normalize
   logic [LZC_WIDTH-1:0] leading_zeros;
@@ -151,10 +124,12 @@ module sk_log2
   );
 
   always_ff @(posedge clk) begin
-    s5_normalized <= s4_fixed << leading_zeros;
-    s5_exp        <= TOP_EXP - FP32_EXP_WIDTH'(leading_zeros);
-    s5_zero       <= s4_fixed == '0;
-    s5_special    <= s4_special;
+    if (stage_load[0]) begin
+      s5_normalized <= s4_fixed << leading_zeros;
+      s5_exp        <= TOP_EXP - FP32_EXP_WIDTH'(leading_zeros);
+      s5_zero       <= s4_fixed == '0;
+      s5_special    <= s4_special;
+    end
   end
 
   // Round to nearest even and pack
@@ -184,15 +159,18 @@ module sk_log2
   end
 
   always_ff @(posedge clk) begin
-    out_result <= result;
+    if (stage_load[1]) begin
+      out_result <= result;
+    end
   end
 
   sk_arith_valid_pipe #(
-      .DEPTH(LATENCY)
+      .DEPTH(2)
   ) u_valid_pipe (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(in_valid),
+      .in_valid(poly_valid),
+      .stage_load(stage_load),
       .out_valid(out_valid)
   );
 

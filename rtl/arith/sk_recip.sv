@@ -39,6 +39,8 @@ module sk_recip
   localparam int POWER_EXP_BASE = 2 * FP32_BIAS;
   localparam int GENERAL_EXP_BASE = 2 * FP32_BIAS - 1;
 
+  logic [LATENCY-1:0] stage_load;
+
   typedef enum logic [2:0] {
     SPECIAL_NONE,
     SPECIAL_POWER,
@@ -73,17 +75,28 @@ module sk_recip
   special_e [LATENCY-2:0] side_special;
 
   always_ff @(posedge clk) begin
-    side_sign    <= {side_sign[LATENCY-3:0], in_a.sign};
-    side_exp     <= {side_exp[LATENCY-3:0], in_a.exponent};
-    side_special <= {side_special[LATENCY-3:0], in_special};
+    if (stage_load[0]) begin
+      side_sign[0]    <= in_a.sign;
+      side_exp[0]     <= in_a.exponent;
+      side_special[0] <= in_special;
+    end
+    for (int stage = 1; stage < LATENCY - 1; stage++) begin
+      if (stage_load[stage]) begin
+        side_sign[stage]    <= side_sign[stage-1];
+        side_exp[stage]     <= side_exp[stage-1];
+        side_special[stage] <= side_special[stage-1];
+      end
+    end
   end
 
   logic [FP32_SIG_WIDTH-1:0] s1_sig;
   logic [SEED_WIDTH-1:0] s1_seed;
 
   always_ff @(posedge clk) begin
-    s1_sig  <= {1'b1, in_a.fraction};
-    s1_seed <= table_seed;
+    if (stage_load[0]) begin
+      s1_sig  <= {1'b1, in_a.fraction};
+      s1_seed <= table_seed;
+    end
   end
 
   // Products are truncated, so their low bits are never read.
@@ -104,9 +117,11 @@ module sk_recip
   assign product0 = s1_sig * s1_seed;
 
   always_ff @(posedge clk) begin
-    s2_sig   <= s1_sig;
-    s2_seed  <= s1_seed;
-    s2_error <= ~product0[ERROR0_SHIFT+:ERROR0_WIDTH];
+    if (stage_load[1]) begin
+      s2_sig   <= s1_sig;
+      s2_seed  <= s1_seed;
+      s2_error <= ~product0[ERROR0_SHIFT+:ERROR0_WIDTH];
+    end
   end
 
   logic [FP32_SIG_WIDTH-1:0] s3_sig;
@@ -116,18 +131,22 @@ module sk_recip
   assign correction0 = s2_seed * s2_error;
 
   always_ff @(posedge clk) begin
-    s3_sig        <= s2_sig;
-    s3_seed       <= s2_seed;
-    s3_correction <= correction0[CORRECTION0_WIDTH-1:CORRECTION0_SHIFT];
+    if (stage_load[2]) begin
+      s3_sig        <= s2_sig;
+      s3_seed       <= s2_seed;
+      s3_correction <= correction0[CORRECTION0_WIDTH-1:CORRECTION0_SHIFT];
+    end
   end
 
   logic [ FP32_SIG_WIDTH-1:0] s4_sig;
   logic [ESTIMATE1_WIDTH-1:0] s4_estimate;
 
   always_ff @(posedge clk) begin
-    s4_sig <= s3_sig;
-    s4_estimate <= {s3_seed, {(ESTIMATE1_WIDTH - SEED_WIDTH) {1'b0}}} +
-        ESTIMATE1_WIDTH'(s3_correction);
+    if (stage_load[3]) begin
+      s4_sig <= s3_sig;
+      s4_estimate <= {s3_seed, {(ESTIMATE1_WIDTH - SEED_WIDTH) {1'b0}}} +
+          ESTIMATE1_WIDTH'(s3_correction);
+    end
   end
 
   // Repeat the Newton step on the refined estimate
@@ -137,8 +156,10 @@ module sk_recip
   assign product1 = s4_sig * s4_estimate;
 
   always_ff @(posedge clk) begin
-    s5_estimate <= s4_estimate;
-    s5_error    <= ~product1[ERROR1_SHIFT+:ERROR1_WIDTH];
+    if (stage_load[4]) begin
+      s5_estimate <= s4_estimate;
+      s5_error    <= ~product1[ERROR1_SHIFT+:ERROR1_WIDTH];
+    end
   end
 
   logic [ESTIMATE1_WIDTH-1:0] s6_estimate;
@@ -147,16 +168,20 @@ module sk_recip
   assign correction1 = s5_estimate * s5_error;
 
   always_ff @(posedge clk) begin
-    s6_estimate   <= s5_estimate;
-    s6_correction <= correction1[CORRECTION1_WIDTH-1:CORRECTION1_SHIFT];
+    if (stage_load[5]) begin
+      s6_estimate   <= s5_estimate;
+      s6_correction <= correction1[CORRECTION1_WIDTH-1:CORRECTION1_SHIFT];
+    end
   end
 
   // The estimate lies in [0.5, 1), so its top bit is always set and is not kept
   logic [ESTIMATE2_WIDTH-2:0] s7_estimate;
 
   always_ff @(posedge clk) begin
-    s7_estimate <= (ESTIMATE2_WIDTH - 1)'({s6_estimate, {(ESTIMATE2_WIDTH - ESTIMATE1_WIDTH) {1'b0}}} +
-                                          ESTIMATE2_WIDTH'(s6_correction));
+    if (stage_load[6]) begin
+      s7_estimate <= (ESTIMATE2_WIDTH - 1)'({s6_estimate, {(ESTIMATE2_WIDTH - ESTIMATE1_WIDTH) {1'b0}}} +
+                                            ESTIMATE2_WIDTH'(s6_correction));
+    end
   end
 
   // Round to nearest even and pack
@@ -200,7 +225,9 @@ module sk_recip
   end
 
   always_ff @(posedge clk) begin
-    out_result <= result;
+    if (stage_load[7]) begin
+      out_result <= result;
+    end
   end
 
   sk_arith_valid_pipe #(
@@ -209,6 +236,7 @@ module sk_recip
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(in_valid),
+      .stage_load(stage_load),
       .out_valid(out_valid)
   );
 

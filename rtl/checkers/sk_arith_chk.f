@@ -2,10 +2,8 @@ sk_fp32_add_chk.sv
 sk_fp32_mul_chk.sv
 sk_fp32_max_chk.sv
 sk_bf16_mul_chk.sv
-sk_p16_mul_chk.sv
 sk_fp32_add_tree_chk.sv
 sk_bf16_round_chk.sv
-sk_p16_round_chk.sv
 sk_exp2_chk.sv
 sk_log2_chk.sv
 sk_recip_chk.sv

@@ -37,20 +37,9 @@ bind sk_fp32_max sk_fp32_max_chk #(
 );
 
 bind sk_bf16_mul sk_bf16_mul_chk #(
-    .LATENCY(LATENCY)
+    .LATENCY(LATENCY),
+    .A_WIDTH(A_WIDTH)
 ) u_bf16_mul_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (in_valid),
-    .in_a      (in_a),
-    .in_b      (in_b),
-    .out_valid (out_valid),
-    .out_result(out_result)
-);
-
-bind sk_p16_mul sk_p16_mul_chk #(
-    .LATENCY(LATENCY)
-) u_p16_mul_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .in_valid  (in_valid),
@@ -73,19 +62,9 @@ bind sk_fp32_add_tree sk_fp32_add_tree_chk #(
 );
 
 bind sk_bf16_round sk_bf16_round_chk #(
-    .LATENCY(LATENCY)
+    .LATENCY  (LATENCY),
+    .OUT_WIDTH(OUT_WIDTH)
 ) u_bf16_round_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (in_valid),
-    .in_a      (in_a),
-    .out_valid (out_valid),
-    .out_result(out_result)
-);
-
-bind sk_p16_round sk_p16_round_chk #(
-    .LATENCY(LATENCY)
-) u_p16_round_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .in_valid  (in_valid),

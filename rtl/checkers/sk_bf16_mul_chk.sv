@@ -3,18 +3,19 @@
 module sk_bf16_mul_chk
   import sk_arith_pkg::*;
 #(
-    parameter int LATENCY = 1
+    parameter int LATENCY = 1,
+    parameter int A_WIDTH = BF16_WIDTH
 ) (
-    input logic  clk,
-    input logic  rst_n,
-    input logic  in_valid,
+    input logic                clk,
+    input logic                rst_n,
+    input logic                in_valid,
     // Operands are watched whole, only some fields are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input bf16_t in_a,
-    input bf16_t in_b,
+    input logic  [A_WIDTH-1:0] in_a,
+    input bf16_t               in_b,
     /* verilator lint_on UNUSEDSIGNAL */
-    input fp32_t out_result,
-    input logic  out_valid
+    input fp32_t               out_result,
+    input logic                out_valid
 );
 
   // Latency
@@ -39,7 +40,7 @@ module sk_bf16_mul_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && (out_result != FP32_QNAN) |->
       (out_result.sign == $past(
-      in_a.sign ^ in_b.sign, LATENCY
+      in_a[A_WIDTH-1] ^ in_b.sign, LATENCY
   )));
 
 endmodule

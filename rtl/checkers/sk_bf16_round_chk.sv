@@ -1,20 +1,31 @@
-// BF16 rounding checker
+// BF16 and P16 rounding checker
 
 module sk_bf16_round_chk
   import sk_arith_pkg::*;
 #(
-    parameter int LATENCY = 1
+    parameter int LATENCY   = 1,
+    parameter int OUT_WIDTH = BF16_WIDTH
 ) (
-    input logic  clk,
-    input logic  rst_n,
-    input logic  in_valid,
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  in_valid,
     // Operands are watched whole, only some fields are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input fp32_t in_a,
+    input fp32_t                 in_a,
     /* verilator lint_on UNUSEDSIGNAL */
-    input bf16_t out_result,
-    input logic  out_valid
+    input logic  [OUT_WIDTH-1:0] out_result,
+    input logic                  out_valid
 );
+
+  localparam int FRAC_WIDTH = OUT_WIDTH - 1 - FP32_EXP_WIDTH;
+  localparam logic [OUT_WIDTH-1:0] QNAN = (OUT_WIDTH == FP32_WIDTH) ?
+      OUT_WIDTH'(FP32_QNAN) : OUT_WIDTH'(BF16_QNAN);
+
+  logic out_sign;
+  logic [FP32_EXP_WIDTH-1:0] out_exponent;
+  logic [FRAC_WIDTH-1:0] out_fraction;
+
+  assign {out_sign, out_exponent, out_fraction} = out_result;
 
   // Latency
   a_latency_forward :
@@ -26,16 +37,23 @@ module sk_bf16_round_chk
   // Result encoding
   a_no_subnormal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && (out_result.exponent == '0) |-> (out_result.fraction == '0));
+      out_valid && (out_exponent == '0) |-> (out_fraction == '0));
 
   a_canonical_nan :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && (out_result.exponent == FP32_EXP_MAX) && (out_result.fraction != '0) |->
-      (out_result == BF16_QNAN));
+      out_valid && (out_exponent == FP32_EXP_MAX) && (out_fraction != '0) |-> (out_result == QNAN));
 
+  // Only 15 fraction bits of a P16 result survive
+  if (OUT_WIDTH == FP32_WIDTH) begin : g_p16
+    a_short_fraction :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid |-> (out_fraction[FP32_FRAC_WIDTH-P16_FRAC_WIDTH-1:0] == '0));
+  end
+
+  // Sign of a number result
   a_sign :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && (out_result != BF16_QNAN) |-> (out_result.sign == $past(
+      out_valid && (out_result != QNAN) |-> (out_sign == $past(
       in_a.sign, LATENCY
   )));
 

@@ -119,7 +119,9 @@ module sk_value_mac
         assign v_value = active_masked[row*TILE_TOKENS+token] ? '0 :
             bf16_t'(v_data[(token*2+dim)*BF16_W+:BF16_W]);
 
-        sk_p16_mul u_mul (
+        sk_bf16_mul #(
+            .A_WIDTH(FP32_W)
+        ) u_mul (
             .clk       (clk),
             .rst_n     (rst_n),
             .in_valid  (product_valid && !product_end),

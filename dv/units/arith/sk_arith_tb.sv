@@ -111,7 +111,9 @@ module sk_arith_tb
       .out_result(bf16_mul_out_result)
   );
 
-  sk_p16_mul u_p16_mul (
+  sk_bf16_mul #(
+      .A_WIDTH(FP32_WIDTH)
+  ) u_p16_mul (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(p16_mul_in_valid),
@@ -130,7 +132,9 @@ module sk_arith_tb
       .out_result(bf16_round_out_result)
   );
 
-  sk_p16_round u_p16_round (
+  sk_bf16_round #(
+      .OUT_WIDTH(FP32_WIDTH)
+  ) u_p16_round (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(p16_round_in_valid),
