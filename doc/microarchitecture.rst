@@ -384,11 +384,11 @@ Online softmax
 
 ``sk_softmax`` contains the arrival stage ``sk_softmax_arrive``, the score banks ``sk_softmax_sbuf``, the group preparation ``sk_softmax_prep``, the exponent pipelines ``sk_softmax_exp`` and the row assembly ``sk_softmax_row``.
 
-The arrival stage writes each score beat into the score buffer half that ``tile_start`` selects and runs a per-row ``sk_fp32_max`` over the 16 tokens of a group. Its output feeds the next beat directly, because the score array sends a group's 16 beats back to back. The tile maxima of complete groups go into a small 1R1W RAM. The score buffer has ``ROWS_PAR`` banks, and row i of token t sits in bank ``(i + t) mod ROWS_PAR``. A score beat thus writes each bank once, and a chunk of one row reads distinct banks.
+The arrival stage writes each score beat into the score buffer half that ``tile_start`` selects and runs a per-row ``sk_fp32_max`` over the 16 tokens of a group. Its output feeds the next beat directly, because the score array sends a group's 16 beats back to back. At token 0 the second operand is minus infinity, selected by a flag that is registered from the previous beat's token (set after token 15 and after reset), so no token decode sits in front of the maximum. The tile maxima of complete groups go into a small 1R1W RAM. The score buffer has ``ROWS_PAR`` banks, and row i of token t sits in bank ``(i + t) mod ROWS_PAR``. A score beat thus writes each bank once, and a chunk of one row reads distinct banks.
 
 The preparation stage starts a group once its maxima are written and the previous prepared group has been taken. In two stages it reads the tile maximum and forms ``m_new = max(m, tile max)`` against its own copy of the running maximum and contribution flags for the 64 rows, which it clears at each job end. The row stage writes m back to the store, where finalize reads it.
 
-The issue stage takes one prepared group and sends one chunk of ``ROWS_PAR/2`` scores of one row per cycle (one score at ``LANES`` = 64), and a group takes 32 cycles (16 at ``LANES`` = 64). A row issues only with a P queue entry reserved for it, because the exponent pipelines cannot stall. Each exp lane computes ``sigma - m_new``, ``sk_exp2`` and ``sk_p16_round``, and a masked score gives +0. The extra lane computes ``alpha = exp2(m_old - m_new)`` at the row's first chunk, forced to +0 before the row's first contribution. The softmax releases the score buffer half with a ``tile_release`` pulse after the last chunk of the tile's last group.
+The issue stage takes one prepared group and sends one chunk of ``ROWS_PAR/2`` scores of one row per cycle (one score at ``LANES`` = 64), and a group takes 32 cycles (16 at ``LANES`` = 64). A row issues only with a P queue entry reserved for it, because the exponent pipelines cannot stall. The exponent pipelines register the issue once, with the chunk record loaded in every cycle, and then align it with the score read two cycles after the issue. Each exp lane computes ``sigma - m_new``, ``sk_exp2`` and ``sk_bf16_round`` with a P16 result, and a masked score gives +0. The extra lane computes ``alpha = exp2(m_old - m_new)`` at the row's first chunk, forced to +0 before the row's first contribution. The softmax releases the score buffer half with a ``tile_release`` pulse after the last chunk of the tile's last group.
 
 The row stage collects the chunks of a row, sends the row into the 4-entry P queue with alpha and ``o_zero`` (no contribution before this tile), and sums the 16 P values with ``sk_fp32_add_tree``. It then reads l, computes ``alpha * l`` and adds the sum, taking the old l as +0 at the first contribution, and writes m and l back. A row whose ``m_new`` is still minus infinity leaves m and l untouched. P values are held in the queue as 23 bits, because a P16 value is never negative and has eight zero fraction bits.
 
@@ -420,7 +420,7 @@ The V tile buffer has two halves like the K buffer and the same start rule per s
 
 The P row buffer collects the ``ROWS_PAR`` rows of a group in a shadow while the previous group runs, and loads it into the active registers at the group start. Lanes beyond R take P = +0, alpha = +0 and a zero old O. The query token of each row is counted from the row order, without a divider. The mask builder computes the range, causal and window masks of all rows and tokens at the group start, and a masked token's product is forced to +0 whatever its V holds.
 
-The array issues one dim pair per cycle. Each issue reads the V pair of all 16 tokens, forms ``ROWS_PAR`` x 2 x 16 ``sk_p16_mul`` products, sums each row and dim with a 16-input tree, reads the old O word, computes ``(o_zero ? +0 : alpha * O) + tile sum`` and writes it back. Issues keep O address bit 0 equal to a free-running cycle phase, and the read-to-write distance is odd (7 cycles), so a read and a write in one cycle always fall in different banks. A stall of an odd number of cycles costs one extra cycle to realign the phase.
+The array issues one dim pair per cycle. Each issue reads the V pair of all 16 tokens, forms ``ROWS_PAR`` x 2 x 16 ``sk_bf16_mul`` products with a P16 first operand, sums each row and dim with a 16-input tree, reads the old O word, computes ``(o_zero ? +0 : alpha * O) + tile sum`` and writes it back. Issues keep O address bit 0 equal to a free-running cycle phase, and the read-to-write distance is odd (7 cycles), so a read and a write in one cycle always fall in different banks. A stall of an odd number of cycles costs one extra cycle to realign the phase.
 
 When a job is killed, its two decoders may stop at different tiles. At the job end the array therefore drops P rows that have no V tile and a V tile that has no P rows, so the two streams leave the job together. After the job end has passed the pipeline, the context goes into a 2-entry ``done`` FIFO.
 

@@ -66,6 +66,14 @@ bind sk_softmax sk_softmax_chk #(
     .reserved          (reserved)
 );
 
+bind sk_softmax_arrive sk_softmax_arrive_chk u_softmax_arrive_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .data_beat  (data_beat),
+    .first_beat (first_beat),
+    .score_token(score_token)
+);
+
 bind sk_softmax_exp sk_softmax_exp_chk u_softmax_exp_chk (
     .clk             (clk),
     .rst_n           (rst_n),

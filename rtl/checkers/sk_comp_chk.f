@@ -1,6 +1,7 @@
 sk_score_array_chk.sv
 sk_score_drain_chk.sv
 sk_softmax_chk.sv
+sk_softmax_arrive_chk.sv
 sk_softmax_exp_chk.sv
 sk_softmax_row_chk.sv
 sk_value_array_chk.sv

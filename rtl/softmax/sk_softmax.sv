@@ -222,6 +222,7 @@ module sk_softmax
       .ROWS_PAR(RowsPar)
   ) u_sbuf (
       .clk         (clk),
+      .rst_n       (rst_n),
       .write_valid (write_valid),
       .write_buffer(write_buffer),
       .write_group (score.group),

@@ -44,6 +44,7 @@ module sk_softmax_arrive
 
   logic last_buffer;
   logic data_beat;
+  logic first_beat;
   logic group_done;
   logic done_buffer;
   logic [GroupWidth-1:0] done_group;
@@ -70,6 +71,17 @@ module sk_softmax_arrive
     end
   end
 
+  // Flag the first beat of each group
+  // The flag is registered from the previous beat's token, because decoding
+  // the token of the arriving beat in front of the maximum loop missed timing.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_beat <= 1'b1;
+    end else if (data_beat) begin
+      first_beat <= score_token == TILE_TOKEN_W'(TILE_TOKENS - 1);
+    end
+  end
+
   // Track the running maximum per row
   // The score array sends the 16 beats of a group back to back, so each
   // maximum feeds the next beat directly.
@@ -79,7 +91,7 @@ module sk_softmax_arrive
         .rst_n     (rst_n),
         .in_valid  (data_beat),
         .in_a      (fp32_t'(score_data[row*FP32_W+:FP32_W])),
-        .in_b      (score_token == '0 ? fp32_t'(FP32_NEG_INF) : running[row]),
+        .in_b      (first_beat ? fp32_t'(FP32_NEG_INF) : running[row]),
         .out_valid (running_valid[row]),
         .out_result(running[row])
     );

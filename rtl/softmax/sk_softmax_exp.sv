@@ -38,6 +38,7 @@ module sk_softmax_exp
 );
 
   localparam int SigmaLatency = 2;
+  localparam int IssueLatency = 1;
   localparam int AddLatency = 2;
   localparam int Exp2Latency = 6;
   localparam int RoundLatency = 1;
@@ -57,11 +58,13 @@ module sk_softmax_exp
   } chunk_t;
 
   chunk_t issue_chunk_info;
+  chunk_t issued_info;
   chunk_t sigma_info;
   // The first-chunk flag and old maximum are used before the exponent only
   /* verilator lint_off UNUSEDSIGNAL */
   chunk_t p_info;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic   issued_valid;
   logic   sigma_valid;
   logic   p_valid;
   fp32_t  negated_max;
@@ -78,15 +81,30 @@ module sk_softmax_exp
           contributed: issue_contributed
       };
 
+  // Register the issue
+  // This stage loads in every cycle, because the issue valid is decided too
+  // late in the cycle to drive the load enables of the whole chunk record.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_valid <= 1'b0;
+    end else begin
+      issued_valid <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issued_info <= issue_chunk_info;
+  end
+
   // Align with the sigma read
   sk_delay #(
       .WIDTH ($bits(chunk_t)),
-      .STAGES(SigmaLatency)
+      .STAGES(SigmaLatency - IssueLatency)
   ) u_sigma_delay (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue_valid),
-      .in_data  (issue_chunk_info),
+      .in_valid (issued_valid),
+      .in_data  (issued_info),
       .out_valid(sigma_valid),
       .out_data (sigma_info)
   );
@@ -145,7 +163,9 @@ module sk_softmax_exp
         .out_result(power)
     );
 
-    sk_p16_round u_round (
+    sk_bf16_round #(
+        .OUT_WIDTH(FP32_W)
+    ) u_round (
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (exp_valid[lane]),

@@ -11,6 +11,7 @@ module sk_softmax_sbuf
     localparam int GroupWidth = (MAX_ROWS / ROWS_PAR > 1) ? $clog2(MAX_ROWS / ROWS_PAR) : 1
 ) (
     input  logic                       clk,
+    input  logic                       rst_n,
     // Score beat, one token of a row group
     input  logic                       write_valid,
     input  logic                       write_buffer,
@@ -38,6 +39,7 @@ module sk_softmax_sbuf
   logic [RotateWidth-1:0] write_rotate;
   logic [RotateWidth-1:0] read_rotate;
   logic [RotateWidth-1:0] data_rotate;
+  logic data_valid;
   logic [FP32_W-1:0] bank_data[ROWS_PAR];
 
   assign write_rotate = RotateWidth'(write_token) & RotateMask;
@@ -71,14 +73,24 @@ module sk_softmax_sbuf
 
   // Undo the rotation
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_valid <= 1'b0;
+    end else begin
+      data_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (read_valid) begin
       data_rotate <= read_rotate;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < ExpLanes; lane++) begin
-      read_data[lane*FP32_W+:FP32_W] <= bank_data[(data_rotate+RotateWidth'(lane))&RotateMask];
+    if (data_valid) begin
+      for (int lane = 0; lane < ExpLanes; lane++) begin
+        read_data[lane*FP32_W+:FP32_W] <= bank_data[(data_rotate+RotateWidth'(lane))&RotateMask];
+      end
     end
   end
 
