@@ -72,8 +72,8 @@ module sk_softmax_arrive
   end
 
   // Flag the first beat of each group
-  // The flag is registered from the previous beat's token, because decoding
-  // the token of the arriving beat in front of the maximum loop missed timing.
+  // Take the flag from the previous beat's token, so that no token decode sits
+  // in front of the running-maximum loop.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_beat <= 1'b1;
