@@ -12,6 +12,7 @@ YOSYS ?= yosys
 TEST_JOBS ?= 6
 PYTEST_ARGS ?= -n $(TEST_JOBS) --dist loadfile
 MUTANT_JOBS ?= 6
+FORMAL_JOBS ?= 4
 
 LINT_WAIVERS := scripts/lint_waivers.vlt
 LATCH_WAIVERS := scripts/latch_waivers.txt
@@ -40,7 +41,7 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 endif
 
-.PHONY: all lint lint-cells lint-top elab test mutants model clean
+.PHONY: all lint lint-cells lint-top elab test formal mutants model clean
 
 all: lint test elab
 
@@ -101,6 +102,10 @@ test:
 	@mkdir -p $(BUILD)/test
 	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-8} \
 	  $(PYTHON) -m pytest -q dv --junitxml=$(BUILD)/test/junit.xml $(PYTEST_ARGS)
+
+# Prove the bound properties at small sizes, failing on any proof that is not a pass
+formal:
+	$(PYTHON) dv/formal/run_formal.py --jobs $(FORMAL_JOBS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS)

@@ -161,7 +161,7 @@ The models found three faults in the protocol as stated. Each fix is in the mode
      - A fill forwards its tag and page into the L0 read of the same cycle (the RAM returns the old word).
      - ``t3_lookup_meets_fill_write`` in ``dv/units/walker/test_walker.py``.
 
-The RTL walker answers an L1 miss in the commit cycle of its line with a new walk instead of the fill, which the fix of F2 allows as a replay. It installs a line over several cycles and answers lookups from the committed line meanwhile. Each installed word is forwarded to a read of its set in the install cycle, so the fix of F3 holds in every install cycle.
+The RTL walker answers an L1 miss in the commit cycle of its line with a new walk instead of the fill, which the fix of F2 allows as a replay. It installs a line over several cycles and answers lookups from the committed line meanwhile. Each installed word is forwarded to a read of its set in the install cycle, so the fix of F3 holds in every install cycle. The pipeline model does not follow these steps, and the property it checks is proved on the RTL instead (section Pipeline model and the RTL).
 
 The fetch engine applies the fix of F1 per translation slot. When it sees the flip, a used old-epoch translation with work left is set aside and stays counted until its issued bursts return, while the slot looks the block up again. A plane cut by the flip resumes in the new page after the beats already issued. If the new entry has another format, or for a compressed plane another length, the rest of the plane cannot be read, and the job fails with format mismatch (``flip_changes_format`` in ``dv/units/fetch/test_fetch.py``). The assertion ``assert_kv_epoch`` checks every burst in the cycle the read port takes it from the issue engine. From that cycle on the burst is outstanding and the fence waits for it, even when ARREADY holds it back past a flip.
 
@@ -324,6 +324,34 @@ Each counterexample gives one scenario. The expected outcome is that of the fixe
      - A sequence is freed and its ID reused, with the first job of the new use queued on the same ring right behind the invalidation.
      - The job walks the new table and never uses an entry of the old use.
      - Not covered.
+
+Pipeline model and the RTL
+--------------------------
+
+The pipeline model follows the architecture, in which W2 writes the whole line in one cycle. The RTL walker (``rtl/walker``) differs in the following ways:
+
+- The commit of a line answers its waiters and loads a fill buffer. The entries are then installed one at a time, in cycles that no lookup takes, through L0 and L1 like a lookup, and an entry that is already cached is skipped.
+- Until the next invalidation, a lookup in L1 also hits the line in the fill buffer.
+- A new line commits only after the entries of the previous line are installed.
+- An L1 miss in the commit cycle of its line starts a new walk.
+- Four walks can be in flight, and a lookup is admitted only while a walk slot is sure to be free for its miss.
+- An invalidation marks stale only the walks whose line read has left. A walk whose read has not left reads the table after the invalidation.
+- In the cycle an invalidation takes effect, no entry is installed, the fill buffer is not loaded, and pending installs are dropped. Lookups decided in that cycle still see the fill buffer and count in the old epoch.
+
+Rather than model these steps in Murphi, the property the pipeline model checks is proved on the RTL walker itself: no lookup decided after an invalidation takes effect returns a translation that the invalidation removed. The proof (``dv/formal/sk_bt_walker.sby``, harness ``dv/formal/sk_bt_walker_formal.sv``) runs on ``sk_bt_walker`` with 16 cache entries (four sets of four ways) and the package sizes otherwise, and ``make formal`` runs it.
+
+The harness models the block table by versions. Entries 0 and 1 of the first line of sequences 0 and 1 are valid, and each holds its version number as its page. The host rewrites one entry at a time, only while no invalidation is queued or running and only after the previous change was fenced, by counting up its version. It submits invalidations by sequence or of all sequences at any time. Memory takes line reads with free delay, answers them in order with free delay, and reads the table when it answers. The fetch client asks for any of the four entries, with at most two lookups open, and releases every translation in the cycle after it receives it. When the walker epoch flips, the harness marks the versions that the invalidation covered as fenced. Every translation that the client receives with the current epoch must then carry the fenced version or the current one. A translation of an older version after the flip is a stale translation handed over after its invalidation took effect.
+
+The proof is bounded. ``abc bmc3`` shows that no trace of up to 18 cycles from reset breaks the property, which is enough for a lookup to miss, walk, install, be invalidated after a rewrite and be looked up again. It runs in about two minutes. Two faults planted in a copy of the walker were caught within 12 cycles: keeping the fill buffer live across an invalidation, and removing the forwarding of an installed word to the next L1 compare.
+
+The proof leaves out the following:
+
+- Traces longer than 18 cycles, so an invalidation that meets a second walk of the same line after several fills is not reached.
+- The append client, which shares the lookup pipeline with the fetch client.
+- Bus errors on line reads, invalid entries, layers, KV heads and blocks beyond the first line. The four entries fall into two sets of four ways, so no valid way is replaced.
+- The engines, which the message model covers, and any page state. The check is on versions, so it shows that a removed translation is not handed over, not what the engines do with one.
+
+The Murphi pipeline model is kept, because it checks the architecture and the host procedures with the engines, and ``make model`` still runs it. Its results apply to the RTL only where the two agree.
 
 Left out
 --------

@@ -1,0 +1,194 @@
+Formal proofs and mutants
+=========================
+
+The invariants that simulation misses most easily are proved with SymbiYosys on small
+instances of the RTL: ordering in the FIFOs, exclusive grants and bounded waits in the
+arbiters, the epoch counts of the walker fence, the region accounting of the reorder
+buffers, the job table and the tile credits between the score array and the softmax. Each
+property is written once, as a concurrent assertion of one expression in a checker module
+under ``rtl/checkers`` (``sk_*_prop_chk.sv``). The proof binds that checker to the unit,
+and ``rtl/checkers/sk_prop_chk_bind.sv`` binds the same checker to every instance of the
+full design, so the property also runs in Verilator with the top-level tests and in
+``make lint``.
+
+Running the proofs
+------------------
+
+Run ``make formal`` at the top of the repository. It runs every ``dv/formal/*.sby`` file
+and task through ``dv/formal/run_formal.py``, four at a time (``FORMAL_JOBS``), and places
+the SymbiYosys work folders in ``build/formal``. The run fails on any result other than a
+pass: a failed, undecided or timed-out proof, a proof whose model holds no assertion, and
+a missing tool all count as failures. A failing proof prints the assertion and leaves its
+counterexample trace in its work folder.
+
+A proof harness (``dv/formal/sk_*_formal.sv``) instantiates the unit, starts it in reset
+and leaves every other input free. Rules that the unit relies on from its neighbours are
+written as ``assume property`` in the same checker, so they constrain the proof and are
+checked as assertions in simulation, where the real neighbours drive them. A few harness
+assumptions only keep the state small, and they are listed below.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and checker
+     - Proved
+     - Relied on from the neighbours
+   * - ``sk_fifo`` and ``sk_fifo_ram`` (``sk_fifo_prop_chk``)
+     - Count within DEPTH, no push into a full FIFO without a pop, no valid output when
+       empty, and order: a pushed entry chosen freely stays held until it reaches the head
+       and leaves with its own data.
+     - Nothing.
+   * - ``sk_comp_word_fifo`` (``sk_comp_word_fifo_prop_chk``)
+     - Count within DEPTH, no push when full, and order as above for the beat that the
+       view shows at the followed position.
+     - The decoder pops no more beats than are held.
+   * - ``sk_rr_arb`` and ``sk_wrr_arb`` (``sk_arb_prop_chk``)
+     - At most one grant, grants only to requesters, a grant whenever someone requests,
+       a matching index, and a steady requester passed over at most N-1 times
+       (round-robin) or (N-1)(2^WEIGHT_WIDTH-1) times (weighted).
+     - The harness advances only when someone requests.
+   * - ``sk_bt_walker_fence`` (``sk_bt_walker_fence_prop_chk``)
+     - Each epoch count equals the translations of that epoch that clients hold, so it
+       never underflows or overflows. An invalidation completes once, only after the
+       count of the epoch it left was zero, and the epoch is flipped only into an epoch
+       whose earlier translations are all released.
+     - Clients release only translations they hold, and hold fewer than 2^USE_COUNT_W.
+   * - ``sk_kv_fetch_rob`` (``sk_kv_fetch_rob_prop_chk``)
+     - Never more than MAX_BURSTS regions, a region allocated only when free, and a region
+       freed only after all its beats arrived and every beat was drained, each beat after
+       its arrival.
+     - The issue engine pushes only with space and a free region, bursts have 1 to 64
+       beats, and beats return only for bursts in flight.
+   * - ``sk_queue_table`` (``sk_queue_table_prop_chk``)
+     - An entry is in use exactly from dispatch to the end of its record write. A
+       completion is offered only for a dispatched job whose record has not started, and
+       stays offered until its record starts, so every dispatched job is recorded at most
+       once and its completion is never lost. The free entry offered is free.
+     - Dispatch uses free entries, the record writer starts only completed entries and
+       finishes only started ones.
+   * - ``sk_score_drain`` (``sk_score_drain_prop_chk``)
+     - Credits plus tiles held by the softmax always equal the two tile credits, a tile
+       starts only with a credit, and the count of pending tile starts matches the tile
+       starts queued.
+     - Pushes only with space, job ends carry no tile start, a tile start is pushed only
+       while ``overwrite_ok`` holds, and the softmax returns only tiles it was given.
+
+The walker translation proof (``dv/formal/sk_bt_walker.sby``) runs on the whole
+``sk_bt_walker`` and is described in the translation fence models document, section
+Pipeline model and the RTL.
+
+Results
+-------
+
+The last full run of ``make formal`` is shown below. Every proof except the walker
+translation proof is unbounded, by property-directed reachability (``abc pdr``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Kind
+     - Result
+     - Time
+   * - ``sk_arb_rr_n3``
+     - ``sk_rr_arb``, N=3
+     - unbounded
+     - pass
+     - 2 s
+   * - ``sk_arb_rr_n4``
+     - ``sk_rr_arb``, N=4
+     - unbounded
+     - pass
+     - 2 s
+   * - ``sk_arb_wrr_n3_w2``
+     - ``sk_wrr_arb``, N=3, WEIGHT_WIDTH=2
+     - unbounded
+     - pass
+     - 2 s
+   * - ``sk_arb_wrr_n4_w3``
+     - ``sk_wrr_arb``, N=4, WEIGHT_WIDTH=3
+     - unbounded
+     - pass
+     - 3 s
+   * - ``sk_bt_walker``
+     - ``sk_bt_walker``, 16 entries
+     - bounded, depth 18
+     - pass
+     - 146 s
+   * - ``sk_bt_walker_fence``
+     - ``sk_bt_walker_fence``
+     - unbounded
+     - pass
+     - 4 s
+   * - ``sk_comp_word_fifo_depth4_view2``
+     - ``sk_comp_word_fifo``, DEPTH=4, VIEW=2
+     - unbounded
+     - pass
+     - 3 s
+   * - ``sk_comp_word_fifo_depth8_view4``
+     - ``sk_comp_word_fifo``, DEPTH=8, VIEW=4
+     - unbounded
+     - pass
+     - 25 s
+   * - ``sk_fifo_flop_depth3``
+     - ``sk_fifo``, DEPTH=3
+     - unbounded
+     - pass
+     - 2 s
+   * - ``sk_fifo_flop_depth4``
+     - ``sk_fifo``, DEPTH=4
+     - unbounded
+     - pass
+     - 4 s
+   * - ``sk_fifo_ram_depth4``
+     - ``sk_fifo_ram``, DEPTH=4
+     - unbounded
+     - pass
+     - 6 s
+   * - ``sk_fifo_ram_depth5``
+     - ``sk_fifo_ram``, DEPTH=5
+     - unbounded
+     - pass
+     - 12 s
+   * - ``sk_kv_fetch_rob``
+     - ``sk_kv_fetch_rob``, MAX_BURSTS=2
+     - unbounded
+     - pass
+     - 221 s
+   * - ``sk_queue_table``
+     - ``sk_queue_table``, 8 jobs
+     - unbounded
+     - pass
+     - 7 s
+   * - ``sk_score_drain``
+     - ``sk_score_drain``, 2 credits
+     - unbounded
+     - pass
+     - 57 s
+
+The proofs ran one at a time on an eight-core machine that other jobs shared, in 487 s
+in all. ``make formal`` runs four at a time, so the reorder buffer proof sets its run
+time.
+
+Sizes and limits
+----------------
+
+- The FIFOs are proved at depths 3 to 5 and 3 bits of data, the word FIFO at depth 4 with
+  a view of 2 and at depth 8 with a view of 4. The arbiters are proved for three and four
+  requesters.
+- The fence proof takes the package sizes (one epoch bit, 8-bit counts, two clients).
+- The reorder buffer is proved with two regions (MAX_BURSTS of 2) and bursts of at most
+  three beats. The bank RAMs are cut, so their read data is free, because no proved
+  property depends on it. A run with three regions did not finish within 14 minutes and
+  is not part of ``make formal``.
+- The job table is proved at its full size of eight entries. Its proof covers the rule
+  that a job is recorded at most once and that a completion is not lost. That every job
+  reaches completion depends on the events of the other units and is left to the
+  top-level tests.
+- The tile credit proof shortens the drain delay to 2 cycles, because the credits do not
+  depend on it.
+- The walker translation proof is bounded, at depth 18 from reset.
