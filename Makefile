@@ -13,6 +13,7 @@ TEST_JOBS ?= 6
 PYTEST_ARGS ?= -n $(TEST_JOBS) --dist loadfile
 MUTANT_JOBS ?= 6
 FORMAL_JOBS ?= 4
+MUTANT_BUDGET ?= 420
 
 LINT_WAIVERS := scripts/lint_waivers.vlt
 LATCH_WAIVERS := scripts/latch_waivers.txt
@@ -107,8 +108,11 @@ test:
 formal:
 	$(PYTHON) dv/formal/run_formal.py --jobs $(FORMAL_JOBS)
 
+# Run the rows whose recorded times fit the budget and every cited equivalence proof, or
+# with an empty budget every row, sending unit-test survivors to the top-level selection
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS)
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) \
+	  $(if $(MUTANT_BUDGET),--budget $(MUTANT_BUDGET),--top)
 
 model:
 	$(MAKE) -C dv/murphi

@@ -18,16 +18,43 @@ REPOSITORY = Path(__file__).resolve().parents[1]
 TABLE = REPOSITORY / "dv" / "mutants" / "mutants.csv"
 PRUNED = REPOSITORY / "dv" / "mutants" / "pruned.csv"
 WORK = REPOSITORY / "build" / "mutants"
-UNITS = ["regs", "queue", "walker", "fetch", "decoder", "qo", "score", "softmax", "value", "finalize", "append"]
+UNITS = ["regs", "queue", "walker", "fetch", "decoder", "qo", "score", "softmax", "value", "finalize", "append", "arith"]
 TOTAL = 30
 SEED = 20261220
 WAIVER_LIMIT = 2
-COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "status", "waiver"]
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "status", "waiver", "seconds"]
 HEADER = [
-    "# Deliberate one-line faults for testing the tests. scripts/mutants.py applies each one",
-    "# to a copy of rtl/ under build/mutants/ and never to rtl/ itself.",
+    "# Deliberate test bugs: one-line RTL faults for testing the tests. scripts/mutants.py",
+    "# applies each one to a copy of rtl/ under build/mutants/ and never to rtl/ itself.",
 ]
 REMOVABLE = ("line gone", "build error")
+
+# Unit test of each drawn line, by file name pattern, first match wins
+UNIT_TESTS = [
+    ("rtl/decoder/sk_comp_", "dv/units/codec/test_codec.py::test_codec"),
+    ("rtl/append/sk_compress_", "dv/units/codec/test_codec.py::test_codec"),
+    ("rtl/decoder/", "dv/units/decoder/test_page_decoder.py::test_page_decoder[d64]"),
+    ("rtl/append/", "dv/units/append/test_append_copy.py::test_append_copy[d64]"),
+    ("rtl/regs/", "dv/units/ctrl/test_ctrl.py::test_regs"),
+    ("rtl/queue/", "dv/units/ctrl/test_ctrl.py::test_queue_mgr"),
+    ("rtl/walker/", "dv/units/walker/test_walker.py::test_walker[16]"),
+    ("rtl/fetch/", "dv/units/fetch/test_fetch.py::test_fetch[bursts3]"),
+    ("rtl/qo/", "dv/units/qo/test_qo_store.py::test_qo_store[l64_d64]"),
+    ("rtl/score/", "dv/units/arrays/test_arrays.py::test_arrays[l64_d64-random_jobs]"),
+    ("rtl/softmax/", "dv/units/arrays/test_arrays.py::test_arrays[l64_d64-random_jobs]"),
+    ("rtl/value/", "dv/units/arrays/test_arrays.py::test_arrays[l64_d64-random_jobs]"),
+    ("rtl/finalize/", "dv/units/finalize/test_finalize.py::test_finalize[l64_d64]"),
+    ("rtl/arith/", "dv/units/arith/test_arith.py"),
+]
+
+# Top-level tests that a survivor of its unit test runs against next
+TOP_SELECTION = "dv/tests/test_small_build.py::test_small_build[small]"
+
+# Equivalence proofs cited by a waiver, run by every full or CI run
+PROOF = re.compile(r"dv/mutants/[\w.-]+\.(?:ys|eqy)")
+
+# Never draw from constant tables, which are generated and checked against their generator
+SKIPPED_FILES = re.compile(r"_table\.sv$")
 
 # A survivor whose waiver column starts with this is a listed known issue: it is reported
 # on every run but does not fail it, and it is not one of the waived equivalent mutants
@@ -304,6 +331,8 @@ def candidates():
     for unit in UNITS:
         folder = REPOSITORY / "rtl" / unit
         for path in sorted(folder.rglob("*.sv")):
+            if SKIPPED_FILES.search(path.name):
+                continue
             lines = path.read_text().splitlines()
             blocks = always_blocks(lines)
             for number, text in enumerate(lines):
@@ -329,6 +358,13 @@ def shuffled(items):
     return sorted(items, key=lambda item: order[f"{item[0]}:{item[1]}"])
 
 
+def unit_test(file):
+    for prefix, test in UNIT_TESTS:
+        if file.startswith(prefix):
+            return test
+    return ""
+
+
 def draw(arguments):
     rows = read_table() or []
     taken = {(row["file"], row["line"]) for row in rows}
@@ -336,22 +372,33 @@ def draw(arguments):
     retired = set()
     if PRUNED.is_file():
         retired = {(row["file"], row["old"]) for row in csv.DictReader(PRUNED.read_text().splitlines())}
-    wanted = {
-        "control": TOTAL // 2 - sum(row["class"] == "control" for row in rows),
-        "datapath": TOTAL - TOTAL // 2 - sum(row["class"] == "datapath" for row in rows),
-    }
-    if arguments.count is not None:
-        wanted = {"control": arguments.count // 2, "datapath": arguments.count - arguments.count // 2}
+    held = {unit: sum(row["unit"] == unit for row in rows) for unit in UNITS}
+    if arguments.per_unit is not None:
+        # Fill every unit up to its share and split the new rows evenly between the classes
+        needed = {unit: max(0, arguments.per_unit - held[unit]) for unit in UNITS}
+        total = sum(needed.values())
+        wanted = {"control": total // 2, "datapath": total - total // 2}
+    else:
+        needed = None
+        wanted = {
+            "control": TOTAL // 2 - sum(row["class"] == "control" for row in rows),
+            "datapath": TOTAL - TOTAL // 2 - sum(row["class"] == "datapath" for row in rows),
+        }
+        if arguments.count is not None:
+            wanted = {"control": arguments.count // 2, "datapath": arguments.count - arguments.count // 2}
     log(f"table has {len(rows)} rows, drawing {wanted['control']} control and {wanted['datapath']} datapath")
+    if needed is not None:
+        log("rows still needed by unit: " + ", ".join(f"{unit} {count}" for unit, count in needed.items()))
     pool = candidates()
     log(f"{len(pool)} candidate lines in {len(UNITS)} unit folders")
+    order = shuffled(pool)
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
-    for file, line, unit, kind, text in shuffled(pool):
-        if wanted[kind] <= 0 or (file, str(line)) in taken or (file, text) in retired:
-            continue
+
+    def add(file, line, unit, kind, text):
+        nonlocal next_id
         result = mutate(text, random.Random(f"{SEED}:{file}:{line}"))
         if result is None:
-            continue
+            return False
         operator, changed = result
         rows.append(
             {
@@ -363,19 +410,41 @@ def draw(arguments):
                 "operator": operator,
                 "old": text,
                 "new": changed,
-                "test": "",
+                "test": unit_test(file) if needed is not None else "",
                 "status": "not run",
                 "waiver": "",
+                "seconds": "",
             }
         )
-        log(f"drew {next_id}: {file}:{line} ({kind}, {operator})")
+        taken.add((file, str(line)))
+        log(f"drew {next_id}: {file}:{line} ({unit}, {kind}, {operator})")
         next_id += 1
-        wanted[kind] -= 1
-    if any(count > 0 for count in wanted.values()):
-        log(f"not enough candidate lines, still missing {wanted}")
+        return True
+
+    # Take lines in shuf order, keeping the class split, then let a unit that is still
+    # short take lines of either class
+    for balanced in (True, False):
+        for file, line, unit, kind, text in order:
+            if (file, str(line)) in taken or (file, text) in retired:
+                continue
+            if needed is not None:
+                if needed[unit] <= 0 or (balanced and wanted[kind] <= 0):
+                    continue
+            elif wanted[kind] <= 0:
+                continue
+            if add(file, line, unit, kind, text):
+                wanted[kind] -= 1
+                if needed is not None:
+                    needed[unit] -= 1
+        if needed is None:
+            break
+    short = {unit: count for unit, count in (needed or {}).items() if count > 0}
+    missing = short if needed is not None else {kind: count for kind, count in wanted.items() if count > 0}
+    if missing:
+        log(f"not enough candidate lines, still missing {missing}")
     write_table(rows)
     log(f"table now has {len(rows)} rows")
-    return 1 if any(count > 0 for count in wanted.values()) else 0
+    return 1 if missing else 0
 
 
 # Run mutants
@@ -385,28 +454,31 @@ def build_failed(output):
     return "%Error: Exiting due to" in output or re.search(r"^make(\[\d+\])?: \*\*\*", output, re.M) is not None
 
 
-def run_one(row, timeout):
-    identifier = row["id"]
-    folder = WORK / identifier
+def prepare(row):
+    """Copy rtl/ and apply one mutant. Returns the copy, or None when the line is gone."""
+    folder = WORK / row["id"]
     if folder.exists():
         shutil.rmtree(folder)
     shutil.copytree(REPOSITORY / "rtl", folder / "rtl")
     target = folder / Path(row["file"])
     if not target.is_file():
-        return "line gone"
+        return None
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].rstrip() != row["old"]:
-        return "line gone"
+        return None
     ending = lines[number][len(lines[number].rstrip("\r\n")) :]
     lines[number] = row["new"] + ending
     target.write_text("".join(lines))
+    return folder
 
+
+def run_test(row, folder, test, timeout):
     environment = dict(os.environ)
     environment["SK_RTL_ROOT"] = str(folder / "rtl")
     environment["SK_BUILD_DIR"] = str(folder / "sim")
-    command = [sys.executable, "-m", "pytest", "-q", "-x", "-s", "-p", "no:cacheprovider", row["test"]]
-    log(f"{identifier}: running {row['test']}")
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-s", "-p", "no:cacheprovider", test]
+    log(f"{row['id']}: running {test}")
     started = time.monotonic()
     # Run in its own process group so that a time-out also ends the simulator
     process = subprocess.Popen(
@@ -423,10 +495,11 @@ def run_one(row, timeout):
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
-        log(f"{identifier}: timed out after {timeout} s")
+        log(f"{row['id']}: timed out after {timeout} s")
         return "timeout"
-    (folder / "pytest.log").write_text(output)
-    log(f"{identifier}: pytest exit {process.returncode} after {time.monotonic() - started:.0f} s")
+    name = "pytest.log" if test == row["test"] else "pytest_top.log"
+    (folder / name).write_text(output)
+    log(f"{row['id']}: pytest exit {process.returncode} after {time.monotonic() - started:.0f} s")
     if process.returncode == 0:
         return "survived"
     if process.returncode in (4, 5):
@@ -434,6 +507,67 @@ def run_one(row, timeout):
     if build_failed(output):
         return "build error"
     return "killed"
+
+
+def run_one(row, arguments):
+    started = time.monotonic()
+    folder = prepare(row)
+    if folder is None:
+        return "line gone", 0
+    status = run_test(row, folder, row["test"], arguments.timeout)
+    # Give a survivor of its unit test the top-level selection, and keep the test that kills it
+    if status == "survived" and arguments.top and row["test"] != TOP_SELECTION:
+        if run_test(row, folder, TOP_SELECTION, arguments.timeout) == "killed":
+            log(f"{row['id']}: killed by {TOP_SELECTION}")
+            row["test"] = TOP_SELECTION
+            status = "killed"
+    return status, round(time.monotonic() - started)
+
+
+def run_proof(row, proof, timeout):
+    """Apply a mutant and run the equivalence proof its waiver cites."""
+    folder = prepare(row)
+    if folder is None:
+        return "line gone"
+    path = REPOSITORY / proof
+    if not path.is_file():
+        log(f"{row['id']}: {proof} is missing")
+        return "proof missing"
+    proof_work = REPOSITORY / "build" / "mutwork"
+    proof_work.mkdir(parents=True, exist_ok=True)
+    if path.suffix == ".ys":
+        command = ["yosys", "-q", "-l", str(proof_work / f"{path.stem}.log"), proof]
+    else:
+        command = ["eqy", "-f", "-d", str(proof_work / path.stem), proof]
+    environment = dict(os.environ, TMPDIR="/tmp")
+    log(f"{row['id']}: proving {proof}")
+    started = time.monotonic()
+    try:
+        result = subprocess.run(
+            command, cwd=REPOSITORY, env=environment, capture_output=True, text=True, timeout=timeout
+        )
+    except FileNotFoundError:
+        log(f"{row['id']}: {command[0]} is not on PATH")
+        return "proof missing"
+    except subprocess.TimeoutExpired:
+        log(f"{row['id']}: proof timed out after {timeout} s")
+        return "proof timeout"
+    (proof_work / f"{path.stem}.out").write_text(result.stdout + result.stderr)
+    log(f"{row['id']}: proof exit {result.returncode} after {time.monotonic() - started:.0f} s")
+    return "equivalent" if result.returncode == 0 else "proof failed"
+
+
+def select_for_budget(rows, jobs, budget):
+    """Rows whose last recorded run times fit the budget, quickest first."""
+    timed = sorted((int(row["seconds"]), int(row["id"]), row) for row in rows if row["seconds"].strip())
+    chosen = []
+    spent = 0
+    for seconds, _, row in timed:
+        if spent + seconds > jobs * budget:
+            break
+        chosen.append(row)
+        spent += seconds
+    return chosen
 
 
 def run(arguments):
@@ -446,33 +580,81 @@ def run(arguments):
         for row in rows
         if (arguments.unit is None or row["unit"] == arguments.unit)
         and (arguments.id is None or row["id"] == str(arguments.id))
+        and (not arguments.pending or row["status"] == "not run")
     ]
     ready = [row for row in selected if row["test"].strip()]
-    log(f"{len(selected)} rows selected, {len(ready)} with a test")
-    with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, arguments.timeout), ready))
-    for row, status in zip(ready, results):
+    if arguments.budget is not None:
+        ready = select_for_budget(ready, arguments.jobs, arguments.budget)
+        log(f"budget of {arguments.budget} s at {arguments.jobs} jobs takes {len(ready)} rows")
+    proofs = [(row, PROOF.search(row["waiver"]).group(0)) for row in selected if PROOF.search(row["waiver"])]
+    log(f"{len(selected)} rows selected, {len(ready)} to run, {len(proofs)} equivalence proofs")
+
+    # Start the proofs first, because they take longest. A row with a proof runs its test
+    # after the proof, because both use the same mutated copy.
+    proof_of = {row["id"]: proof for row, proof in proofs}
+    ready_ids = {row["id"] for row in ready}
+
+    def task(row):
+        proof = run_proof(row, proof_of[row["id"]], arguments.timeout) if row["id"] in proof_of else None
+        test = run_one(row, arguments) if row["id"] in ready_ids else None
+        return proof, test
+
+    order = [row for row, _ in proofs] + [row for row in ready if row["id"] not in proof_of]
+    with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
+        outcomes = dict(zip((row["id"] for row in order), pool.map(task, order)))
+    results = []
+    for row in ready:
+        status, seconds = outcomes[row["id"]][1]
         row["status"] = status
+        row["seconds"] = str(seconds)
+        results.append((status, seconds))
+    proven = {row_id: outcome[0] for row_id, outcome in outcomes.items() if outcome[0] is not None}
+    proof_results = list(proven.values())
     write_table(rows)
 
-    # Report every selected row
-    print(f"{'id':>3}  {'unit':<9} {'class':<9} {'operator':<17} {'status':<18} location")
+    # Report every row that ran
+    ran = {row["id"] for row in ready} | set(proven)
+    print(f"{'id':>3}  {'unit':<9} {'class':<9} {'operator':<17} {'status':<20} location")
     failures = 0
+    tally = {}
     for row in selected:
-        status = row["status"] if row["test"].strip() else "not yet run"
+        if row["id"] not in ran:
+            continue
+        status = row["status"]
+        proof = proven.get(row["id"])
         known = row["waiver"].strip().startswith(KNOWN_ISSUE)
         waived = bool(row["waiver"].strip()) and not known
+        if proof is not None and proof != "equivalent":
+            failures += 1
         if status in ("survived", "timeout", "test missing") and not waived and not known:
             failures += 1
         if status in REMOVABLE:
             failures += 1
-        shown = status + (" (waived)" if waived and status != "killed" else "")
+        if status == "survived" and proof == "equivalent":
+            outcome = "equivalent"
+        elif status == "survived" and waived:
+            outcome = "waived"
+        else:
+            outcome = status
+        tally.setdefault(row["unit"], {}).setdefault(outcome, 0)
+        tally[row["unit"]][outcome] += 1
+        shown = status + (f" ({proof})" if proof else "")
+        shown = shown + (" (waived)" if waived and not proof and status != "killed" else "")
         shown = shown + (" (known issue)" if known and status != "killed" else "")
-        print(f"{row['id']:>3}  {row['unit']:<9} {row['class']:<9} {row['operator']:<17} {shown:<18} {row['file']}:{row['line']}")
-    waivers = sum(bool(row["waiver"].strip()) and not row["waiver"].strip().startswith(KNOWN_ISSUE) for row in rows)
-    counts = {status: results.count(status) for status in sorted(set(results))}
-    log(f"results {counts}, {len(selected) - len(ready)} not yet run, {waivers} waived")
-    if any(status in REMOVABLE for status in results):
+        print(f"{row['id']:>3}  {row['unit']:<9} {row['class']:<9} {row['operator']:<17} {shown:<20} {row['file']}:{row['line']}")
+
+    # Sum up by unit
+    outcomes = sorted({outcome for counts in tally.values() for outcome in counts})
+    print(f"{'unit':<10}" + "".join(f"{outcome:>14}" for outcome in outcomes))
+    for unit in sorted(tally):
+        print(f"{unit:<10}" + "".join(f"{tally[unit].get(outcome, 0):>14}" for outcome in outcomes))
+    waivers = sum(
+        bool(row["waiver"].strip()) and not row["waiver"].strip().startswith(KNOWN_ISSUE) and not PROOF.search(row["waiver"])
+        for row in rows
+    )
+    counts = {status: [result for result, _ in results].count(status) for status in sorted({result for result, _ in results})}
+    log(f"results {counts}, proofs {proof_results}, {len(selected) - len(ran)} rows not run here, {waivers} waived")
+    if any(status in REMOVABLE for status, _ in results):
         log("rows whose line is gone or that do not build must leave the table: run prune")
     if waivers > WAIVER_LIMIT:
         log(f"{waivers} waivers, at most {WAIVER_LIMIT} are allowed")
@@ -507,11 +689,15 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="add rows to the mutant table")
     draw_parser.add_argument("--count", type=int, help="rows to add (default: up to 30 in the table)")
+    draw_parser.add_argument("--per-unit", type=int, help="add rows until every unit has this many")
     run_parser = commands.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--unit")
     run_parser.add_argument("--id", type=int)
     run_parser.add_argument("--jobs", type=int, default=1)
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per mutant")
+    run_parser.add_argument("--pending", action="store_true", help="run only rows that have not run yet")
+    run_parser.add_argument("--top", action="store_true", help="run unit-test survivors against the top-level selection")
+    run_parser.add_argument("--budget", type=int, help="run only rows whose recorded times fit this many seconds per job")
     commands.add_parser("prune", help="remove rows whose line is gone or that do not build")
     arguments = parser.parse_args()
     handlers = {"draw": draw, "run": run, "prune": prune}
