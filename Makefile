@@ -42,11 +42,19 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 endif
 
-.PHONY: all lint lint-cells lint-top elab test formal mutants model clean
+# Sweep points, one parameter moved from the default build at a time
+SWEEP_POINTS := LANES=64 LANES=128 LANES=256 MAX_HEAD_DIM=64 MAX_HEAD_DIM=128 \
+	MAX_BURSTS=1 MAX_BURSTS=2 MAX_BURSTS=4 BTC_ENTRIES=16 BTC_ENTRIES=64
+SWEEP_JOBS ?= 3
+SEEDS ?= 10
+FIRST_SEED ?= 1
+REGRESS_BUILDS ?= default small
+
+.PHONY: all lint lint-cells lint-top lint-sweep lint-point elab elab-sweep elab-point test formal mutants model clean regress sweep
 
 all: lint test elab
 
-lint: lint-cells lint-top
+lint: lint-cells lint-top lint-sweep
 
 lint-cells:
 	@mkdir -p $(BUILD)/lint/cells
@@ -69,8 +77,26 @@ lint-top:
 	  $(SLANG) -Werror -q --top sk_top -f rtl/build_$$build.f $(SIM_LIST) $(CHECKER_LIST); \
 	done
 
+# Lint every sweep point in parallel, one log per point
+lint-sweep:
+	@mkdir -p $(BUILD)/lint/sweep
+	@started=$$(date +%s); \
+	printf '%s\n' $(SWEEP_POINTS) | xargs -P $(SWEEP_JOBS) -I{} $(MAKE) -s --no-print-directory lint-point POINT={}; \
+	echo "lint: $(words $(SWEEP_POINTS)) sweep points in $$(( $$(date +%s) - started )) s"
+
+lint-point:
+	@test -n "$(POINT)" || { echo "lint-point: set POINT=NAME=VALUE"; exit 1; }
+	@log=$(BUILD)/lint/sweep/$(POINT).log; \
+	if $(VERILATOR) --lint-only -Wall --assert --quiet --Mdir $(BUILD)/lint/sweep/$(POINT) --top-module sk_top -G$(POINT) \
+	    $(LINT_WAIVERS) -f rtl/build_default.f $(SIM_LIST) $(CHECKER_LIST) > $$log 2>&1 \
+	  && $(SLANG) -Werror -q --top sk_top -G$(POINT) -f rtl/build_default.f $(SIM_LIST) $(CHECKER_LIST) >> $$log 2>&1; then \
+	  echo "lint: verilator and slang pass at $(POINT)"; \
+	else \
+	  echo "lint: $(POINT) FAILED:"; cat $$log; exit 1; \
+	fi
+
 # List latches by output wire, and keep only those a waiver line names
-elab:
+elab: elab-sweep
 	@mkdir -p $(BUILD)/elab
 	@test -f $(LATCH_WAIVERS) || { echo "elab: $(LATCH_WAIVERS) is missing"; exit 1; }
 	@if awk '!/^#/ && NF == 1' $(LATCH_WAIVERS) | grep -q .; then \
@@ -98,6 +124,35 @@ elab:
 	  echo "elab: $$build build has $$cells cells, no unwaived latch, loop, undriven or multiply driven net"; \
 	done
 
+# Elaborate every sweep point in parallel with the same checks as the shipped builds
+elab-sweep:
+	@mkdir -p $(BUILD)/elab/sweep
+	@started=$$(date +%s); \
+	printf '%s\n' $(SWEEP_POINTS) | xargs -P $(SWEEP_JOBS) -I{} $(MAKE) -s --no-print-directory elab-point POINT={}; \
+	echo "elab: $(words $(SWEEP_POINTS)) sweep points in $$(( $$(date +%s) - started )) s"
+
+elab-point:
+	@test -n "$(POINT)" || { echo "elab-point: set POINT=NAME=VALUE"; exit 1; }
+	@test -f $(LATCH_WAIVERS) || { echo "elab: $(LATCH_WAIVERS) is missing"; exit 1; }
+	@out=$(BUILD)/elab/sweep/$(POINT); \
+	TMPDIR=/tmp $(YOSYS) -q -l $$out.log -p " \
+	  read_slang --top sk_top -G$(POINT) -f rtl/build_default.f $(SIM_LIST); \
+	  hierarchy -top sk_top; \
+	  proc; \
+	  tee -q -o $$out.latches select -list t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u %co:+[Q] w:* %i; \
+	  check -assert; \
+	  tee -q -o $$out.stat stat" > /dev/null \
+	  || { echo "elab: yosys failed at $(POINT), see $$out.log"; exit 1; }; \
+	awk '!/^#/ && NF > 1 { print $$1 }' $(LATCH_WAIVERS) > $$out.waived; \
+	latches=$$(grep -v -F -f $$out.waived $$out.latches | grep -c . || true); \
+	cells=$$(awk '$$2 == "cells" { print $$1; exit }' $$out.stat); \
+	if [ "$$latches" -ne 0 ]; then \
+	  echo "elab: $(POINT) has latches without a waiver:"; \
+	  grep -v -F -f $$out.waived $$out.latches; \
+	  exit 1; \
+	fi; \
+	echo "elab: $(POINT) has $$cells cells, no unwaived latch, loop, undriven or multiply driven net"
+
 # Run test files in parallel, one file per worker, so unit builds are never shared
 test:
 	@mkdir -p $(BUILD)/test
@@ -113,6 +168,27 @@ formal:
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) \
 	  $(if $(MUTANT_BUDGET),--budget $(MUTANT_BUDGET),--top)
+
+# Random mix seeds outside CI, then the count of passing and failing seeds
+regress:
+	@mkdir -p $(BUILD)/regress
+	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-2} \
+	  SK_REGRESS_SEEDS=$(SEEDS) SK_REGRESS_FIRST=$(FIRST_SEED) SK_REGRESS_BUILDS="$(REGRESS_BUILDS)" \
+	  $(PYTHON) -m pytest -q dv/tests/test_mix.py -k test_mix_regress -p no:cacheprovider -n 2 \
+	  --junitxml=$(BUILD)/regress/junit.xml || true
+	@$(PYTHON) -c "import sys, xml.etree.ElementTree as tree; \
+	cases = tree.parse('$(BUILD)/regress/junit.xml').getroot().iter('testcase'); \
+	results = [(case.get('name'), case.find('failure') is None and case.find('error') is None and case.find('skipped') is None) for case in cases]; \
+	failed = [name for name, ok in results if not ok]; \
+	print(f'regress: {len(results) - len(failed)} seeds passed, {len(failed)} failed'); \
+	[print(f'regress: failed {name}') for name in failed]; \
+	sys.exit(1 if failed or not results else 0)"
+
+# Build every sweep point and compare its outputs with the default build's
+sweep:
+	@mkdir -p $(BUILD)/sweep
+	SK_SWEEP=1 SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-1} \
+	  $(PYTHON) -m pytest -q dv/tests/test_sweep.py -p no:cacheprovider -n 2 --junitxml=$(BUILD)/sweep/junit.xml
 
 model:
 	$(MAKE) -C dv/murphi

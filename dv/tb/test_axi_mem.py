@@ -330,3 +330,23 @@ def test_sparse_memory_spans_pages():
     assert memory.read(0xFFC, 8) == b"\xa5\xa5\x01\x02\x03\x04\xa5\xa5"
     memory.write_u64(0x2000, 0x1122334455667788)
     assert memory.read_u32(0x2004) == 0x11223344
+
+
+def test_freed_range():
+    harness = Harness(ReadPortConfig(latency=4))
+    master = ReadMaster(harness.top, "axi_r1", [(0, 0x8000, 2)])
+    harness.masters.append(master)
+    harness.step(20)
+    print("a read that finished before the free passes")
+    harness.mem.free_range(0x8000, 0x1000, harness.cycle, "frame 8")
+    print("a later read of the freed range fails at its address handshake")
+    master.bursts.append((1, 0x8040, 1))
+    with pytest.raises(AxiProtocolError, match="frame 8"):
+        harness.step(4)
+    print("a read still open when the range is freed fails at once")
+    harness = Harness(ReadPortConfig(latency=30))
+    master = ReadMaster(harness.top, "axi_r0", [(2, 0x9000, 1)])
+    harness.masters.append(master)
+    harness.step(5)
+    with pytest.raises(AxiProtocolError, match="still returning"):
+        harness.mem.free_range(0x9000, 0x1000, harness.cycle, "frame 9")

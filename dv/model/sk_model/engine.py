@@ -1,6 +1,6 @@
 """Job-level engine model."""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -76,6 +76,18 @@ class JobResult:
         """Accesses of the job that overlap [start, end): certain ones first, then possible ones."""
         accesses = [access for access in self.reads + self.writes if access.address < end and start < access.end]
         return [access for access in accesses if access.certain], [access for access in accesses if not access.certain]
+
+    def restated(self, status):
+        """The same descriptor completed with another status; whatever it would have written becomes unspecified."""
+        record = replace(self.record, status=int(status), result_format=0, k_lines=0, v_lines=0, masked_rows=0)
+        unspecified = list(self.unspecified) + [Access(write.address, write.length, write.kind, False) for write in self.writes]
+        return JobResult(
+            descriptor=self.descriptor,
+            record=record,
+            statuses=frozenset({int(status)}),
+            unspecified=unspecified,
+            reads=list(self.reads),
+        )
 
     def check_record(self, record):
         """Differences between an observed record and this expectation."""

@@ -250,3 +250,20 @@ def test_record_layout():
     assert words[4] == 5 and words[5] == 0x80000000 and words[6] == words[7] == 0
     assert Record.decode(raw) == record
     assert Descriptor.decode(bytes(64)).opcode == 0
+
+
+def test_restated_result():
+    scene, sequence = attention_scene(tokens=40)
+    descriptor, _, _ = scene.job(0, sequence, 2, 0, 40, 38)
+    result = scene.engine.run(descriptor, queue=2, ring_index=5)
+    assert result.status == Status.SUCCESS and result.writes
+    print("a result restated as bus error keeps its key and leaves its writes unspecified")
+    failed = result.restated(Status.BUS_ERROR)
+    assert failed.status == Status.BUS_ERROR and failed.statuses == {Status.BUS_ERROR}
+    assert failed.key == result.key and failed.writes == [] and failed.record.masked_rows == 0
+    covered = {(access.address, access.end) for access in failed.unspecified}
+    assert all((write.address, write.end) in covered for write in result.writes)
+    print("the original result is unchanged")
+    assert result.status == Status.SUCCESS
+    record = Record(tag=result.record.tag, status=Status.BUS_ERROR, queue=2, ring_index=5, masked_rows=3)
+    assert compare_job(scene.memory, failed, record) == []

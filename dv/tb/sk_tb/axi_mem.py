@@ -190,6 +190,14 @@ class DelayRange:
 
 
 @dataclass
+class FreedRange:
+    start: int
+    end: int
+    since: int
+    label: str
+
+
+@dataclass
 class _ReadBurst:
     txn: Transaction
     ready_cycle: int
@@ -371,6 +379,7 @@ class AxiReadPort(_Port):
         delay = self.config.latency + self.system.extra_delay(self.name, "read", txn.addr, txn.end_addr)
         if self.config.latency_jitter:
             delay += self.rng.randint(0, self.config.latency_jitter)
+        self.system.check_freed(self, txn)
         self.queues.setdefault(ident, deque()).append(_ReadBurst(txn, cycle + delay))
         self.outstanding += 1
         self.log.append(txn)
@@ -659,6 +668,7 @@ class AxiMemorySystem:
         self.strict_attributes = strict_attributes
         self.errors = []
         self.delays = []
+        self.freed = []
         self.failures = []
         self.cycle = 0
         self._reset_low_before = False
@@ -767,6 +777,26 @@ class AxiMemorySystem:
             if start < entry.end and entry.start < end:
                 return True
         return False
+
+    def free_range(self, start, length, since, label):
+        """Fail on any read of [start, start + length) accepted after cycle since, or still returning data then.
+
+        The check runs at once on the bursts logged so far and on every later burst.
+        """
+        entry = FreedRange(start, start + length, since, label)
+        for port in (self.r0, self.r1):
+            for txn in port.transactions(entry.start, entry.end):
+                if txn.issue_cycle > since:
+                    port._fail(self.cycle, f"read of {label} accepted after cycle {since}: {txn}")
+                if txn.done_cycle is None or txn.done_cycle > since:
+                    port._fail(self.cycle, f"read of {label} still returning data after cycle {since}: {txn}")
+        self.freed.append(entry)
+        return entry
+
+    def check_freed(self, port, txn):
+        for entry in self.freed:
+            if txn.overlaps(entry.start, entry.end):
+                port._fail(txn.issue_cycle, f"read of {entry.label}, freed after cycle {entry.since}: {txn}")
 
     def busy(self):
         return any(port.busy() for port in self.ports)

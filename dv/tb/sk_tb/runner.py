@@ -66,6 +66,7 @@ SWEEP_BUILDS = (
     BuildConfig(max_head_dim=64),
     BuildConfig(max_head_dim=128),
     BuildConfig(max_bursts=1),
+    BuildConfig(max_bursts=2),
     BuildConfig(max_bursts=4),
     BuildConfig(btc_entries=16),
     BuildConfig(btc_entries=64),

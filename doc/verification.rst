@@ -1,0 +1,73 @@
+Samarkand-PAE verification
+==========================
+
+Random mix
+----------
+
+The random mix test (``dv/tests/test_mix.py``, stimulus in ``dv/tb/sk_tb/mix.py``) drives the top level the way a busy driver would. Every descriptor is run through the reference model when it is announced, and every record, output row, LSE value, appended row and copied page is compared with the model bit for bit when the record arrives. At the end the whole bus memory is compared with the model's memory, and the AXI memory must be idle.
+
+A run draws its stimulus from one seed. The seed comes from the ``+sk_seed`` plusarg that the runner passes, or from ``SK_MIX_SEED`` in the environment, and it is printed as the first line of the run. The cycle watchdog of the testbench stops a run that makes no AXI progress for 50,000 cycles.
+
+Each seed sets up the following:
+
+- layouts that cover every head dimension the build allows and every page size, one FP8 layout and one more at random, with the eight slots spread over them (random group size, causal flag, window and scales),
+- one or two sequences per layout, each bound to a home ring, with some full BF16 pages stored compressed,
+- one more sequence whose frame of one block answers every read with SLVERR,
+- random ring sizes and weighted round-robin weights.
+
+Then it takes a fixed number of random steps (``SK_MIX_STEPS`` or ``+sk_mix_steps`` overrides it). The steps are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - What it does
+   * - attention
+     - a job on a random sequence and slot, 1 to 64 rows: decode, appending new rows, a partial range, a single token, an empty range, a query before the range (every row masked on a causal slot), or a query anywhere. About one job in thirty also gets an output range that answers writes with SLVERR.
+   * - copy, compress
+     - a copy (sometimes partial) or a compress of a full page into a fresh frame
+   * - migrate
+     - a full page is copied or compressed to a new frame, its entry is rewritten, the sequence (or everything) is invalidated, and the old frame is freed, all while the sequence's jobs keep running
+   * - tail migration
+     - the same for the page that still receives new rows, with the sequence held back and the copy placed on its own ring, as the host procedures require
+   * - invalidate
+     - invalidate by sequence or invalidate all, with nothing remapped
+   * - slot rewrite
+     - every ring is paused, a few jobs are queued on the slot, the slot is committed with a new configuration of the same layout, and the rings resume
+   * - pause, drain, abort
+     - ring control on a random ring
+   * - memory
+     - new read latency (1 to 400 cycles, with jitter that reorders bursts of different IDs) and new stall rates on AR, R, AW, W and B
+   * - idle
+     - nothing for 50 to 3,000 cycles
+
+
+Expected statuses follow from the stimulus. A job that reads the failing frame or writes the failing output range must complete with bus error. A job still queued when its slot is rewritten (its ring index at or past HEAD while every ring is paused) must complete with stale slot. A job open on a ring when the ring is aborted may complete aborted or with the model's own status. A job reading a page whose entry changes from BF16 to compressed during a migration may complete with format mismatch. An appending job that does not succeed is run again with the same rows before any later job of its sequence is announced, so the model and the block agree again.
+
+The AXI memory fails the test on a read of a freed frame that is accepted after the write response of the invalidation's record, or that is still returning data at that point. Every freed frame is also filled with NaN and infinity patterns, so a late read that slipped through would change an output.
+
+The checks that the mix adds to the bench are: a paused ring's HEAD does not move, a drained ring has completed every job announced before the request and none after it, and the ring status bits after a drain and an abort.
+
+CI runs seeds 1 and 2 on the default and the smallest build, four pytest items. You run more seeds with ``make regress SEEDS=N``, which runs seeds 1 to N (``FIRST_SEED`` moves the start) on both builds, two at a time, and prints how many seeds passed and failed.
+
+Parameter sweeps
+----------------
+
+Each sweep point moves one parameter away from the default build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Points (default)
+   * - LANES
+     - 64, 128, 256 (512)
+   * - MAX_HEAD_DIM
+     - 64, 128 (256)
+   * - MAX_BURSTS
+     - 1, 2, 4 (8)
+   * - BTC_ENTRIES
+     - 16, 64 (256)
+
+
+``make lint`` and ``make elab`` check every point with the same tools and waivers as the shipped builds, three points at a time (``SWEEP_JOBS``). ``make sweep`` runs outside CI. It builds every point and runs one selection of jobs on it: a decode at each head dimension the build allows, causal and windowed prefill with new rows, decode steps that append one row, FP8 reads and appends, decode over compressed pages, and a page migration with its invalidation while decode jobs run. Every job is checked against the model, and a digest of each job's status, masked rows, outputs and LSE must equal the default build's. A decode above the point's MAX_HEAD_DIM is the only job a point may leave out.

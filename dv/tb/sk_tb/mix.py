@@ -1,0 +1,900 @@
+"""Constrained-random job mix."""
+
+import logging
+import os
+import random
+from collections import Counter
+from dataclasses import dataclass, field
+
+import numpy as np
+from sk_model import compress_page
+
+from .axi_mem import ReadPortConfig, WritePortConfig
+from .bench import RECORD_WRITE_ID, Bench, build_params
+from .env import TopEnv
+from .host import (
+    IRQ_DRAINED_SHIFT,
+    LINE_BYTES,
+    MAX_NEW_ROWS,
+    MAX_ROWS,
+    RECORD_BYTES,
+    RING_COUNT,
+    RING_CTRL,
+    RING_CTRL_ABORT,
+    RING_CTRL_DRAIN,
+    RING_CTRL_PAUSE,
+    RING_STATUS_ABORTING,
+    RING_STATUS_DRAINING,
+    RING_STATUS_PAUSED,
+    RING_WEIGHT,
+    SLOT_COUNT,
+    AttentionDescriptor,
+    CompressDescriptor,
+    CopyDescriptor,
+    InvalidateDescriptor,
+    PageFormat,
+    SlotConfig,
+    Status,
+    frame_shift_for,
+    ring_register,
+)
+from .runner import plusarg_int
+
+HEAD_DIMS = (64, 128, 256)
+PAGE_SIZES = (16, 32, 64)
+MAX_QUERY_TOKENS = 16
+GROUPS = (1, 2, 4, 8, 16)
+RING_LOG2 = (3, 4, 5)
+SETTLE_CYCLES = 8
+
+# Steps per seed on each build, sized for about a minute of simulation
+DEFAULT_STEPS = 70
+SMALL_BUILD_STEPS = 45
+
+ACTIONS = {
+    "attention": 46,
+    "copy": 4,
+    "compress": 3,
+    "migrate": 5,
+    "migrate_tail": 3,
+    "invalidate": 3,
+    "slot_rewrite": 4,
+    "pause": 4,
+    "drain": 3,
+    "abort": 4,
+    "memory": 5,
+    "idle": 16,
+}
+
+
+def mix_seed():
+    """Seed of the run: SK_MIX_SEED in the environment, else the +sk_seed plusarg."""
+    text = os.environ.get("SK_MIX_SEED")
+    return int(text) if text else plusarg_int("sk_seed", 1)
+
+
+def mix_steps(build):
+    text = os.environ.get("SK_MIX_STEPS")
+    if text:
+        return int(text)
+    return plusarg_int("sk_mix_steps", SMALL_BUILD_STEPS if build.lanes <= 64 else DEFAULT_STEPS)
+
+
+@dataclass(frozen=True)
+class Layout:
+    head_dim: int
+    page: int
+    fp8: bool
+
+    def __str__(self):
+        return f"D={self.head_dim} P={self.page} {'FP8' if self.fp8 else 'BF16'}"
+
+
+@dataclass
+class Stream:
+    """One sequence on its home ring, with what holds its jobs back."""
+
+    seq: object
+    ring: int
+    layout: Layout
+    error_block: int | None = None
+    holds: set = field(default_factory=set)
+    repairs: list = field(default_factory=list)
+    jobs: list = field(default_factory=list)
+    repaired: set = field(default_factory=set)
+    migrating: bool = False
+
+    @property
+    def ready(self):
+        return not self.holds and not self.repairs
+
+    @property
+    def movable(self):
+        return self.ready and not self.migrating and self.error_block is None
+
+    @property
+    def name(self):
+        return f"sequence {self.seq.sequence}"
+
+
+@dataclass
+class RingControl:
+    paused: bool = False
+    drain: object = None
+    abort: object = None
+    pause_until: int | None = None
+    pause_head: int | None = None
+
+    @property
+    def busy(self):
+        return self.drain is not None or self.abort is not None
+
+
+@dataclass
+class Migration:
+    """Move one block to a new frame by copy or compress, remap it and fence the old frame."""
+
+    stream: Stream
+    block: int
+    kind: str
+    ring: int
+    invalidate_all: bool
+    old: int
+    new: int
+    state: str = "copy"
+    command: object = None
+    tries: int = 0
+    record: object = None
+
+
+@dataclass
+class AbortWatch:
+    ring: int
+    jobs: list
+    cycle: int
+    streams: list
+    status_clear: bool = False
+
+
+@dataclass
+class DrainWatch:
+    ring: int
+    jobs: list
+    cycle: int
+
+
+class Mix:
+    """Random jobs, commands, ring control and memory behaviour, checked job by job against the model."""
+
+    def __init__(self, dut, seed=None):
+        self.seed = mix_seed() if seed is None else seed
+        self.prng = random.Random(f"mix:{self.seed}")
+        self.rng = np.random.default_rng(self.seed)
+        self.log = logging.getLogger("sk_tb.mix")
+        self.log.setLevel(logging.INFO)
+        self.dut = dut
+        self.env = None
+        self.bench = None
+        self.streams = []
+        self.layouts = []
+        self.slot_layouts = [None] * SLOT_COUNT
+        self.rings = [RingControl() for _ in range(RING_COUNT)]
+        self.migrations = []
+        self.problems = []
+        self.counts = Counter()
+        self.shapes = Counter()
+        self.next_sequence = 1
+
+    # Setup
+
+    async def start(self):
+        print(f"mix: seed {self.seed}", flush=True)
+        self.log.info("mix: seed %d", self.seed)
+        self.env = TopEnv(self.dut, seed=self.seed, read_config=ReadPortConfig(latency=120, latency_jitter=120), write_config=WritePortConfig())
+        await self.env.start()
+        build = build_params()
+        self.build = build
+        self.steps = mix_steps(build)
+        self.layouts = self.choose_layouts()
+        frame_shift = frame_shift_for([SlotConfig(head_dim=layout.head_dim, page=layout.page) for layout in self.layouts])
+        self.bench = Bench(self.env, name="mix", frame_shift=frame_shift, frame_count=1 << 14)
+        ring_log2 = self.prng.choice(RING_LOG2)
+        await self.bench.setup(ring_log2=ring_log2)
+        for queue in range(RING_COUNT):
+            weight = self.prng.randint(1, 6)
+            await self.env.apb.write(ring_register(queue, RING_WEIGHT), weight)
+        self.log.info("rings of %d entries, build %s, %d steps", 1 << ring_log2, build, self.steps)
+        await self.program_slots()
+        self.make_streams()
+        self.memory_profile()
+        return self
+
+    def choose_layouts(self):
+        """Every head dimension the build allows and every page size, one FP8 layout and one more at random."""
+        dims = [dim for dim in HEAD_DIMS if dim <= self.build.max_head_dim]
+        pages = list(PAGE_SIZES)
+        self.prng.shuffle(pages)
+        self.prng.shuffle(dims)
+        count = max(len(dims), len(pages))
+        layouts = [Layout(dims[index % len(dims)], pages[index % len(pages)], False) for index in range(count)]
+        layouts.append(Layout(self.prng.choice(dims), self.prng.choice(PAGE_SIZES), True))
+        extra = Layout(self.prng.choice(dims), self.prng.choice(PAGE_SIZES), self.prng.random() < 0.5)
+        if extra not in layouts:
+            layouts.append(extra)
+        return layouts
+
+    def random_slot(self, layout):
+        group = self.prng.choice(GROUPS) if self.prng.random() < 0.7 else self.prng.randint(1, 16)
+        window = 0 if self.prng.random() < 0.6 else self.prng.randint(1, 3 * layout.page)
+        scale = None if self.prng.random() < 0.6 else float(np.float32(self.prng.uniform(0.02, 0.3)))
+        options = dict(head_dim=layout.head_dim, group=group, page=layout.page, fp8=layout.fp8, causal=self.prng.random() < 0.5, window=window, softmax_scale=scale)
+        if layout.fp8:
+            options.update(k_scale=float(np.float32(self.prng.uniform(0.02, 0.5))), v_scale=float(np.float32(self.prng.uniform(0.02, 0.5))))
+        return SlotConfig(**options)
+
+    async def program_slots(self):
+        order = list(self.layouts) + [self.prng.choice(self.layouts) for _ in range(SLOT_COUNT - len(self.layouts))]
+        for slot, layout in enumerate(order):
+            self.slot_layouts[slot] = layout
+            await self.bench.program_slot(slot, self.random_slot(layout))
+        self.log.info("slots: %s", ", ".join(f"{slot}: {layout}" for slot, layout in enumerate(self.slot_layouts)))
+
+    def slots_for(self, layout, bf16_size=False):
+        if bf16_size:
+            return [slot for slot, other in enumerate(self.slot_layouts) if (other.head_dim, other.page) == (layout.head_dim, layout.page)]
+        return [slot for slot, other in enumerate(self.slot_layouts) if other == layout]
+
+    def make_streams(self):
+        host = self.bench.host
+        for number, layout in enumerate(self.layouts * 2):
+            if number >= len(self.layouts) and self.prng.random() < 0.4:
+                continue
+            stream = self.new_stream(layout, number % RING_COUNT)
+            seq = stream.seq
+            host.fill_random(seq, self.prng.randint(layout.page // 2, 4 * layout.page), self.rng)
+            if not layout.fp8:
+                for block in range(seq.length // layout.page):
+                    if self.prng.random() < 0.4:
+                        self.store_compressed(stream, block)
+
+        # Add a sequence with one frame that answers reads with SLVERR
+        layout = self.prng.choice([layout for layout in self.layouts if not layout.fp8])
+        stream = self.new_stream(layout, self.prng.randrange(RING_COUNT))
+        host.fill_random(stream.seq, 3 * layout.page, self.rng)
+        stream.error_block = self.prng.randrange(3)
+        frame = stream.seq.entries[stream.error_block].page
+        self.env.mem.inject_error(host.pages.frame_address(frame), 1 << host.pages.frame_shift, write=False)
+        for stream in self.streams:
+            compressed = sum(entry.format == PageFormat.COMPRESSED for entry in stream.seq.entries)
+            extra = f", reads of block {stream.error_block} fail" if stream.error_block is not None else ""
+            self.log.info("%s: %s on ring %d, %d tokens, %d compressed blocks%s", stream.name, stream.layout, stream.ring, stream.seq.length, compressed, extra)
+
+    def new_stream(self, layout, ring):
+        config = SlotConfig(head_dim=layout.head_dim, page=layout.page, fp8=layout.fp8)
+        slots = self.slots_for(layout)
+        if layout.fp8:
+            slot_config = self.bench.host.slots[slots[0]]
+            config.k_scale = slot_config.k_scale
+            config.v_scale = slot_config.v_scale
+        seq = self.bench.host.new_sequence(self.next_sequence, config, layer=self.prng.randrange(4), kv_head=self.prng.randrange(8), max_tokens=2048)
+        self.next_sequence += 1
+        stream = Stream(seq, ring, layout)
+        self.streams.append(stream)
+        return stream
+
+    def store_compressed(self, stream, block):
+        host = self.bench.host
+        k_plane = host.read_plane(stream.seq, block, 0).ravel()
+        v_plane = host.read_plane(stream.seq, block, 1).ravel()
+        result_format, k_data, v_data = compress_page(k_plane, v_plane)
+        if result_format == PageFormat.COMPRESSED:
+            host.set_compressed(stream.seq, block, k_data, v_data)
+
+    # Memory behaviour
+
+    def memory_profile(self):
+        """Pick read latency from 1 to 400 cycles with jitter that reorders IDs, and new stall rates on every channel."""
+        latency = self.prng.choice([1, 2, 10, 40, 100, 180, 250, 380])
+        jitter = self.prng.randint(0, 400 - latency)
+        self.env.mem.configure_reads(
+            latency=latency,
+            latency_jitter=jitter,
+            arready_stall=self.prng.choice([0.0, 0.05, 0.3]),
+            rvalid_gap=self.prng.choice([0.0, 0.05, 0.2, 0.5]),
+        )
+        self.env.mem.configure_writes(
+            awready_stall=self.prng.choice([0.0, 0.05, 0.3]),
+            wready_stall=self.prng.choice([0.0, 0.05, 0.3]),
+            b_latency=self.prng.randint(1, 60),
+            b_latency_jitter=self.prng.randint(0, 200),
+            bvalid_gap=self.prng.choice([0.0, 0.1, 0.4]),
+        )
+        self.counts["memory profiles"] += 1
+        self.log.info("memory: read latency %d to %d cycles", latency, latency + jitter)
+
+    # Helpers
+
+    def ring_has_room(self, queue, extra=1):
+        host = self.bench.host
+        return host.announced(queue) + extra <= host.ring_size[queue] - 1
+
+    async def room(self, queue, extra=1):
+        if self.ring_has_room(queue, extra):
+            return True
+        await self.bench.host.refresh_head(queue)
+        return self.ring_has_room(queue, extra)
+
+    def open_jobs(self, stream=None):
+        jobs = stream.jobs if stream is not None else self.bench.jobs.values()
+        return [job for job in jobs if job.record is None]
+
+    def appended_blocks(self, stream):
+        """Blocks that open appending jobs of the stream still write."""
+        blocks = set()
+        page = stream.layout.page
+        for job in self.open_jobs(stream):
+            descriptor = job.descriptor
+            for position in range(descriptor.qpos0, descriptor.qpos0 + descriptor.new_rows):
+                blocks.add(position // page)
+        return blocks
+
+    def commands_reading(self, frame):
+        return [
+            job
+            for job in self.open_jobs()
+            if getattr(job.descriptor, "src_page", None) == frame and isinstance(job.descriptor, (CopyDescriptor, CompressDescriptor))
+        ]
+
+    def restate(self, job, status):
+        job.result = job.result.restated(status)
+
+    async def submit(self, queue, descriptor, label, stream=None):
+        job = await self.bench.submit(queue, descriptor, label=label)
+        job.stream = stream
+        job.new_bits = None
+        if stream is not None:
+            stream.jobs.append(job)
+        return job
+
+    # Attention
+
+    def pick_stream(self, movable=False):
+        ready = [stream for stream in self.streams if (stream.movable if movable else stream.ready)]
+        return self.prng.choice(ready) if ready else None
+
+    async def attention(self):
+        stream = self.pick_stream()
+        if stream is None or not await self.room(stream.ring):
+            return
+        slot = self.prng.choice(self.slots_for(stream.layout))
+        config = self.bench.host.slots[slot]
+        seq = stream.seq
+        qtok = self.prng.randint(1, min(MAX_QUERY_TOKENS, MAX_ROWS // config.group))
+        length = seq.length
+        kind = self.prng.choices(["decode", "append", "range", "single", "empty", "masked", "anywhere"], [24, 22, 18, 7, 7, 10, 12])[0]
+        if stream.error_block is not None and kind == "append":
+            kind = "range"
+        if kind == "append" and seq.length + MAX_NEW_ROWS > seq.max_blocks * seq.page:
+            kind = "decode"
+        if length == 0 and kind in ("range", "single", "masked"):
+            kind = "empty"
+
+        new = None
+        if kind == "append":
+            count = self.prng.randint(1, MAX_NEW_ROWS)
+            start = 0 if self.prng.random() < 0.6 else self.prng.randint(0, length)
+            qtok = min(qtok, count) if self.prng.random() < 0.5 else qtok
+            descriptor = self.bench.appending(seq, slot, self.rng, count, qtok=qtok, start=start)
+            new = descriptor
+        else:
+            if kind == "decode":
+                start = 0 if self.prng.random() < 0.7 else self.prng.randint(0, length)
+                end = length
+                qpos0 = max(0, end - qtok)
+            elif kind == "range":
+                start = self.prng.randint(0, length - 1)
+                end = self.prng.randint(start + 1, length)
+                qpos0 = max(0, end - qtok + self.prng.randint(-4, 4))
+            elif kind == "single":
+                start = self.prng.randint(0, length - 1)
+                end = start + 1
+                qpos0 = start + self.prng.randint(0, 8)
+            elif kind == "empty":
+                start = end = self.prng.randint(0, length)
+                qpos0 = end
+            elif kind == "masked":
+                start = self.prng.randint(1, length)
+                end = self.prng.randint(start, length)
+                qpos0 = self.prng.randint(0, start - 1)
+            else:
+                start = self.prng.randint(0, length)
+                end = self.prng.randint(start, length)
+                qpos0 = self.prng.randint(0, length + 40)
+            descriptor = self.bench.attention(seq, slot, self.rng, qtok=qtok, start=start, end=end, qpos0=qpos0)
+
+        rows = config.group * descriptor.qtok
+        label = (
+            f"{kind} on {stream.name} ({stream.layout}) slot {slot} G={config.group} rows {rows} "
+            f"[{descriptor.start}, {descriptor.end}) qpos0 {descriptor.qpos0} new {descriptor.new_rows}"
+            f"{' causal' if config.causal else ''}{f' window {config.window}' if config.window else ''}"
+        )
+        write_error = kind != "append" and stream.error_block is None and self.prng.random() < 0.03
+        if write_error:
+            self.env.mem.inject_error(descriptor.out_addr, 2 * rows * config.head_dim, read=False)
+            label += ", output write fails"
+        job = await self.submit(stream.ring, descriptor, label, stream)
+        job.kind = kind
+        if new is not None:
+            job.new_bits = self.new_rows_of(descriptor, config.head_dim)
+
+        # Expect a bus error where the job reads the failing frame or writes its output into an error range
+        reads_error_block = stream.error_block is not None and descriptor.start < descriptor.end and descriptor.start // seq.page <= stream.error_block <= (descriptor.end - 1) // seq.page
+        if (write_error or reads_error_block) and job.result.status == Status.SUCCESS:
+            self.restate(job, Status.BUS_ERROR)
+        self.counts[f"attention {kind}"] += 1
+        self.shapes[(stream.layout.head_dim, stream.layout.page, "FP8" if stream.layout.fp8 else "BF16", config.group, descriptor.qtok)] += 1
+        if any(entry.format == PageFormat.COMPRESSED for entry in seq.entries[descriptor.start // seq.page : (descriptor.end + seq.page - 1) // seq.page]):
+            self.counts["attention over compressed pages"] += 1
+        if job.result.record.masked_rows:
+            self.counts["attention with masked rows"] += 1
+
+    def new_rows_of(self, descriptor, head_dim):
+        count = descriptor.new_rows
+        data = self.bench.host.memory.read_array(descriptor.new_addr, np.uint16, (2, count, head_dim))
+        return data[0].copy(), data[1].copy()
+
+    async def repair(self, stream):
+        """Run an appending step again after it failed, with the same rows at the same positions."""
+        job = stream.repairs[0]
+        if not await self.room(stream.ring):
+            return
+        old = job.descriptor
+        slot = self.prng.choice(self.slots_for(stream.layout))
+        config = self.bench.host.slots[slot]
+        qtok = max(1, min(old.qtok, MAX_ROWS // config.group))
+        q_bits = self.bench.query(self.rng, slot, qtok)
+        k_bits, v_bits = job.new_bits
+        descriptor = self.bench.host.attention_job(stream.seq, slot, q_bits, old.start, old.end, old.qpos0, k_bits, v_bits)
+        again = await self.submit(stream.ring, descriptor, f"repeat of {job.label}", stream)
+        again.kind = "repeat"
+        again.new_bits = job.new_bits
+        stream.repairs.pop(0)
+        stream.repaired.add(job.key)
+        self.counts["repeated appending steps"] += 1
+
+    def find_repairs(self, stream):
+        """Queue a repeat of every appending job of the stream that failed where the model had it succeed."""
+        for job in stream.jobs:
+            if job.record is None or job.new_bits is None or job.key in stream.repaired:
+                continue
+            if job.record.status != Status.SUCCESS and job.record.status != job.result.record.status and job not in stream.repairs:
+                stream.repairs.append(job)
+
+    # Copy and compress
+
+    def full_block(self, stream, formats):
+        seq = stream.seq
+        busy = self.appended_blocks(stream)
+        blocks = [
+            block
+            for block in range(seq.length // seq.page)
+            if block not in busy and seq.entries[block].format in formats and block != stream.error_block
+        ]
+        return self.prng.choice(blocks) if blocks else None
+
+    def plane_lines(self, stream, block):
+        entry = stream.seq.entries[block]
+        if entry.format == PageFormat.COMPRESSED:
+            return entry.k_lines, entry.v_lines
+        lines = stream.seq.config.plane_bytes() // LINE_BYTES
+        return lines, lines
+
+    async def copy(self):
+        stream = self.pick_stream(movable=True)
+        if stream is None:
+            return
+        block = self.full_block(stream, (PageFormat.BF16, PageFormat.FP8, PageFormat.COMPRESSED))
+        queue = self.prng.randrange(RING_COUNT)
+        if block is None or not await self.room(queue):
+            return
+        k_lines, v_lines = self.plane_lines(stream, block)
+        if self.prng.random() < 0.3:
+            k_lines = self.prng.randint(0, k_lines)
+            v_lines = self.prng.randint(0, v_lines)
+        descriptor = CopyDescriptor(self.bench.host.take_tag(), stream.seq.entries[block].page, self.bench.host.pages.alloc(), k_lines, v_lines)
+        await self.submit(queue, descriptor, f"copy of {stream.name} block {block}, {k_lines}/{v_lines} lines")
+        self.counts["copy"] += 1
+
+    async def compress(self):
+        stream = self.pick_stream(movable=True)
+        if stream is None or stream.layout.fp8:
+            return
+        block = self.full_block(stream, (PageFormat.BF16,))
+        queue = self.prng.randrange(RING_COUNT)
+        if block is None or not await self.room(queue):
+            return
+        slot = self.prng.choice(self.slots_for(stream.layout, bf16_size=True))
+        host = self.bench.host
+        descriptor = CompressDescriptor(host.take_tag(), slot, host.generations[slot], stream.seq.entries[block].page, host.pages.alloc())
+        await self.submit(queue, descriptor, f"compress of {stream.name} block {block} with slot {slot}")
+        self.counts["compress"] += 1
+
+    # Migration
+
+    async def migrate(self, tail=False):
+        stream = self.pick_stream(movable=True)
+        if stream is None:
+            return
+        seq = stream.seq
+        if tail:
+            if seq.length % seq.page == 0 or seq.entries[seq.length // seq.page].format == PageFormat.COMPRESSED:
+                return
+            block = seq.length // seq.page
+            kind = "copy"
+            ring = stream.ring
+        else:
+            kind = "compress" if not stream.layout.fp8 and self.prng.random() < 0.4 else "copy"
+            formats = (PageFormat.BF16,) if kind == "compress" else (PageFormat.BF16, PageFormat.FP8, PageFormat.COMPRESSED)
+            block = self.full_block(stream, formats)
+            ring = self.prng.randrange(RING_COUNT)
+        if block is None:
+            return
+        move = Migration(stream, block, kind, ring, self.prng.random() < 0.25, seq.entries[block].page, self.bench.host.pages.alloc())
+        stream.migrating = True
+
+        # Hold back the sequence where its jobs could see the remap half done
+        if tail:
+            stream.holds.add("tail migration")
+        if kind == "compress":
+            stream.holds.add("compress migration")
+        self.migrations.append(move)
+        self.counts[f"{'tail ' if tail else ''}{kind} migration"] += 1
+        self.log.info("%s block %d: %s migration from frame %d to %d started", stream.name, block, kind, move.old, move.new)
+        await self.advance_migration(move)
+
+    async def advance_migration(self, move):
+        stream = move.stream
+        host = self.bench.host
+        seq = stream.seq
+        label = f"{stream.name} block {move.block}"
+        if move.state == "copy":
+            if move.command is not None and move.command.record is None:
+                return
+            if move.command is not None and move.command.record.status == Status.SUCCESS:
+                move.record = move.command.record
+                move.state = "remap"
+            else:
+                if move.command is not None:
+                    self.log.info("%s: %s, %s again", move.command.label, move.command.record.status_name.lower(), move.kind)
+                if not await self.room(move.ring):
+                    return
+                move.tries += 1
+                if move.kind == "compress":
+                    slot = self.prng.choice(self.slots_for(stream.layout, bf16_size=True))
+                    descriptor = CompressDescriptor(host.take_tag(), slot, host.generations[slot], move.old, move.new)
+                else:
+                    k_lines, v_lines = self.plane_lines(stream, move.block)
+                    descriptor = CopyDescriptor(host.take_tag(), move.old, move.new, k_lines, v_lines)
+                move.command = await self.submit(move.ring, descriptor, f"{move.kind} for the migration of {label} (try {move.tries})")
+                return
+
+        if move.state == "remap":
+            entry = seq.entries[move.block]
+            if move.kind == "compress":
+                if any(job.new_bits is not None for job in self.open_jobs(stream)):
+                    return
+
+                # A job reading the plane when the new format takes effect may fail with format mismatch
+                if move.record.result_format == PageFormat.COMPRESSED:
+                    entry.format = PageFormat.COMPRESSED
+                    entry.k_lines = move.record.k_lines
+                    entry.v_lines = move.record.v_lines
+                    for job in self.open_jobs(stream):
+                        descriptor = job.descriptor
+                        if descriptor.start < descriptor.end and descriptor.start // seq.page <= move.block <= (descriptor.end - 1) // seq.page:
+                            job.allowed.add(Status.FORMAT_MISMATCH)
+            entry.page = move.new
+            host.write_entry(seq, move.block)
+            move.state = "invalidate"
+            move.command = None
+
+        if move.state == "invalidate":
+            if move.command is not None and move.command.record is None:
+                return
+            if move.command is not None and move.command.record.status == Status.SUCCESS:
+                move.record = move.command.record
+                move.state = "free"
+            else:
+                ring = self.prng.randrange(RING_COUNT)
+                if not await self.room(ring):
+                    return
+                descriptor = InvalidateDescriptor(host.take_tag(), None if move.invalidate_all else seq.sequence)
+                what = "invalidate all" if move.invalidate_all else f"invalidate {stream.name}"
+                move.command = await self.submit(ring, descriptor, f"{what} for the migration of {label}")
+                return
+
+        if move.state == "free":
+            if self.commands_reading(move.old):
+                return
+            since = self.record_write_cycle(move.record)
+            frame = move.old
+            address = host.pages.frame_address(frame)
+            self.env.mem.free_range(address, 1 << host.pages.frame_shift, since, f"frame {frame}, freed by the migration of {label}")
+            self.bench.poison_frame(frame)
+            stream.holds.discard("tail migration")
+            stream.holds.discard("compress migration")
+            stream.migrating = False
+            self.migrations.remove(move)
+            self.log.info("%s moved from frame %d to %d; old frame fenced from cycle %d", label, move.old, move.new, since)
+
+    def record_write_cycle(self, record):
+        """Cycle of the write response of the record's own write."""
+        address = self.bench.host.cring_base + RECORD_BYTES * record.slot_index
+        writes = [txn for txn in self.env.mem.w.log if txn.id == RECORD_WRITE_ID and txn.addr == address and txn.done_cycle is not None]
+        return max(txn.done_cycle for txn in writes) if writes else self.env.cycle
+
+    async def invalidate(self):
+        queue = self.prng.randrange(RING_COUNT)
+        if not await self.room(queue):
+            return
+        host = self.bench.host
+        if self.prng.random() < 0.3:
+            await self.submit(queue, InvalidateDescriptor(host.take_tag(), None), "invalidate all")
+            self.counts["invalidate all"] += 1
+        else:
+            stream = self.prng.choice(self.streams)
+            await self.submit(queue, InvalidateDescriptor(host.take_tag(), stream.seq.sequence), f"invalidate {stream.name}")
+            self.counts["invalidate by sequence"] += 1
+
+    # Slots
+
+    async def slot_rewrite(self):
+        """Pause every ring, rewrite a slot under its queued jobs, and expect stale slot for those not yet dispatched."""
+        if any(ring.busy for ring in self.rings):
+            return
+        host = self.bench.host
+        slot = self.prng.randrange(SLOT_COUNT)
+        layout = self.slot_layouts[slot]
+        for queue, ring in enumerate(self.rings):
+            if not ring.paused:
+                await host.set_ring_control(queue, RING_CTRL_PAUSE)
+        await self.env.cycles(SETTLE_CYCLES)
+        heads = [await host.refresh_head(queue) for queue in range(RING_COUNT)]
+
+        # Place a few jobs behind the pause so that some are always queued
+        for _ in range(self.prng.randint(0, 2)):
+            streams = [stream for stream in self.streams if stream.ready and stream.layout == layout and stream.error_block is None]
+            if not streams:
+                break
+            stream = self.prng.choice(streams)
+            if not self.ring_has_room(stream.ring):
+                break
+            seq = stream.seq
+            qtok = self.prng.randint(1, min(MAX_QUERY_TOKENS, MAX_ROWS // host.slots[slot].group))
+            descriptor = self.bench.attention(seq, slot, self.rng, qtok=qtok, start=0, end=seq.length, qpos0=max(0, seq.length - qtok))
+            job = await self.submit(stream.ring, descriptor, f"decode on {stream.name} slot {slot} queued under a rewrite", stream)
+            job.kind = "queued"
+
+        queued = []
+        for job in self.open_jobs():
+            uses_slot = isinstance(job.descriptor, (AttentionDescriptor, CompressDescriptor)) and job.descriptor.slot == slot
+            size = host.ring_size[job.queue]
+            undispatched = (job.index - heads[job.queue]) % size < (host.tails[job.queue] - heads[job.queue]) % size
+            if uses_slot and undispatched:
+                queued.append(job)
+        if any(getattr(job, "new_bits", None) is not None for job in queued):
+            self.log.info("slot %d rewrite put off: an appending job is queued on it", slot)
+        else:
+            for job in queued:
+                self.restate(job, Status.STALE_SLOT)
+            await self.bench.program_slot(slot, self.random_slot(layout))
+            self.counts["slot rewrites"] += 1
+            self.counts["jobs made stale"] += len(queued)
+            self.log.info("slot %d rewritten to generation %d with %d jobs queued on it", slot, host.generations[slot], len(queued))
+        await self.env.cycles(self.prng.randint(0, 100))
+        for queue, ring in enumerate(self.rings):
+            if not ring.paused:
+                await host.set_ring_control(queue, 0)
+
+    # Ring control
+
+    async def pause(self):
+        queue = self.prng.randrange(RING_COUNT)
+        ring = self.rings[queue]
+        if ring.paused or ring.busy:
+            return
+        await self.bench.host.set_ring_control(queue, RING_CTRL_PAUSE)
+        await self.env.cycles(SETTLE_CYCLES)
+        ring.paused = True
+        ring.pause_head = await self.bench.host.refresh_head(queue)
+        ring.pause_until = self.env.cycle + self.prng.randint(200, 3000)
+        self.counts["pauses"] += 1
+        self.log.info("ring %d paused at HEAD %d until cycle %d", queue, ring.pause_head, ring.pause_until)
+
+    async def advance_pause(self, queue):
+        ring = self.rings[queue]
+        if not ring.paused or ring.drain is not None or self.env.cycle < ring.pause_until:
+            return
+        head = await self.bench.host.refresh_head(queue)
+        if ring.pause_head is not None and head != ring.pause_head:
+            self.problem(f"ring {queue}: HEAD moved from {ring.pause_head} to {head} while paused")
+        await self.bench.host.set_ring_control(queue, 0)
+        ring.paused = False
+        ring.pause_until = None
+        self.log.info("ring %d resumed", queue)
+
+    async def drain(self):
+        queue = self.prng.randrange(RING_COUNT)
+        ring = self.rings[queue]
+        if ring.paused or ring.busy:
+            return
+        host = self.bench.host
+        host.irq_seen &= ~(1 << (IRQ_DRAINED_SHIFT + queue))
+        jobs = [job for job in self.bench.jobs.values() if job.queue == queue and job.record is None]
+        await host.set_ring_control(queue, RING_CTRL_DRAIN)
+        ring.drain = DrainWatch(queue, jobs, self.env.cycle)
+        self.counts["drains"] += 1
+        self.log.info("ring %d drain requested with %d jobs open", queue, len(jobs))
+
+    async def advance_drain(self, queue):
+        ring = self.rings[queue]
+        watch = ring.drain
+        if watch is None:
+            return
+        host = self.bench.host
+        if not host.irq_seen >> (IRQ_DRAINED_SHIFT + queue) & 1:
+            return
+        status = await host.ring_status(queue)
+        missing = [job.label for job in watch.jobs if job.record is None]
+        if missing:
+            self.problem(f"ring {queue} drained with {len(missing)} jobs from before the request open, first {missing[0]}")
+        if not status & RING_STATUS_PAUSED or status & RING_STATUS_DRAINING:
+            self.problem(f"ring {queue} STATUS 0x{status:x} after DRAINED")
+        early = [job.label for job in self.bench.jobs.values() if job.queue == queue and job.submitted > watch.cycle and job.record is not None]
+        if early:
+            self.problem(f"ring {queue}: {early[0]} completed during the drain although announced after the request")
+        ring.drain = None
+        await self.env.cycles(self.prng.randint(0, 300))
+        await host.set_ring_control(queue, 0)
+        self.log.info("ring %d drained in %d cycles and resumed", queue, self.env.cycle - watch.cycle)
+
+    async def abort(self):
+        queue = self.prng.randrange(RING_COUNT)
+        ring = self.rings[queue]
+        if ring.busy:
+            return
+        host = self.bench.host
+        jobs = [job for job in self.bench.jobs.values() if job.queue == queue and job.record is None]
+        streams = [stream for stream in self.streams if stream.ring == queue]
+
+        # Hold the ring's sequences until every job of the abort has its record
+        for stream in streams:
+            stream.holds.add(f"abort of ring {queue}")
+        for job in jobs:
+            job.allowed.add(Status.ABORTED)
+        await host.set_ring_control(queue, RING_CTRL_ABORT | (RING_CTRL_PAUSE if ring.paused else 0))
+        ring.pause_head = None
+        ring.abort = AbortWatch(queue, jobs, self.env.cycle, streams)
+        self.counts["aborts"] += 1
+        self.log.info("ring %d aborted with %d jobs open", queue, len(jobs))
+
+    async def advance_abort(self, queue):
+        ring = self.rings[queue]
+        watch = ring.abort
+        if watch is None:
+            return
+        if not watch.status_clear:
+            status = await self.bench.host.ring_status(queue)
+            watch.status_clear = not status & RING_STATUS_ABORTING
+        if not watch.status_clear or any(job.record is None for job in watch.jobs):
+            return
+        aborted = sum(job.record.status == Status.ABORTED for job in watch.jobs)
+        self.counts["jobs aborted"] += aborted
+        for stream in watch.streams:
+            stream.holds.discard(f"abort of ring {queue}")
+            self.find_repairs(stream)
+        ring.abort = None
+        self.log.info("ring %d abort finished after %d cycles: %d of %d jobs aborted", queue, self.env.cycle - watch.cycle, aborted, len(watch.jobs))
+
+    # Loop
+
+    def problem(self, text):
+        self.log.error("%s", text)
+        self.problems.append(text)
+
+    async def advance(self):
+        await self.bench.collect()
+        for queue in range(RING_COUNT):
+            await self.advance_abort(queue)
+            await self.advance_drain(queue)
+            await self.advance_pause(queue)
+        for move in list(self.migrations):
+            await self.advance_migration(move)
+        for stream in self.streams:
+            if not stream.holds:
+                self.find_repairs(stream)
+                if stream.repairs:
+                    await self.repair(stream)
+
+    async def idle(self):
+        await self.env.cycles(self.prng.choice([50, 200, 800, 3000]))
+
+    async def step(self, action):
+        if action == "attention":
+            await self.attention()
+        elif action == "copy":
+            await self.copy()
+        elif action == "compress":
+            await self.compress()
+        elif action == "migrate":
+            await self.migrate()
+        elif action == "migrate_tail":
+            await self.migrate(tail=True)
+        elif action == "invalidate":
+            await self.invalidate()
+        elif action == "slot_rewrite":
+            await self.slot_rewrite()
+        elif action == "pause":
+            await self.pause()
+        elif action == "drain":
+            await self.drain()
+        elif action == "abort":
+            await self.abort()
+        elif action == "memory":
+            self.memory_profile()
+        else:
+            await self.idle()
+
+    async def run(self):
+        names = list(ACTIONS)
+        weights = [ACTIONS[name] for name in names]
+        for number in range(self.steps):
+            await self.advance()
+            action = self.prng.choices(names, weights)[0]
+            await self.step(action)
+            if number % 10 == 0:
+                self.log.info("step %d of %d at cycle %d: %d jobs, %d open", number, self.steps, self.env.cycle, len(self.bench.jobs), len(self.open_jobs()))
+        await self.finish()
+
+    def busy(self):
+        return (
+            self.open_jobs()
+            or self.migrations
+            or any(stream.repairs for stream in self.streams)
+            or any(ring.busy or ring.paused for ring in self.rings)
+        )
+
+    async def finish(self, timeout_cycles=2_000_000):
+        self.log.info("stimulus done at cycle %d, finishing %d open jobs", self.env.cycle, len(self.open_jobs()))
+        deadline = self.env.cycle + timeout_cycles
+        for ring in self.rings:
+            if ring.paused and ring.pause_until is not None:
+                ring.pause_until = self.env.cycle
+        while self.busy():
+            if self.env.cycle > deadline:
+                open_jobs = [job.label for job in self.open_jobs()][:6]
+                raise AssertionError(f"mix not finished within {timeout_cycles} cycles: open jobs {open_jobs}, {len(self.migrations)} migrations ({self.env.describe()})")
+            await self.advance()
+            await self.idle_short()
+
+        # Collect once more after a quiet spell, so that a late duplicate record is seen
+        await self.env.cycles(500)
+        await self.bench.collect()
+        self.report()
+        if self.problems:
+            raise AssertionError("\n".join(self.problems[:8]))
+        self.bench.check()
+        await self.env.finish()
+
+    async def idle_short(self):
+        try:
+            await self.env.wait_irq(300)
+        except AssertionError:
+            pass
+
+    def report(self):
+        statuses = Counter(Status(job.record.status).name.lower() for job in self.bench.jobs.values() if job.record is not None)
+        self.log.info("seed %d: %d descriptors in %d cycles, statuses %s", self.seed, len(self.bench.jobs), self.env.cycle, dict(sorted(statuses.items())))
+        self.log.info("actions: %s", dict(sorted(self.counts.items())))
+        self.log.info("attention shapes (D, P, format, G, qtok): %d distinct", len(self.shapes))
+        print(f"mix: seed {self.seed}, {len(self.bench.jobs)} descriptors, {self.bench.matched} matched the model, {len(self.bench.errors)} mismatches, {len(self.problems)} other problems", flush=True)

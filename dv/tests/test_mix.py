@@ -1,0 +1,41 @@
+"""Constrained-random mix at the top level."""
+
+import os
+
+import cocotb
+import pytest
+
+from sk_tb.mix import Mix
+from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, run_cocotb
+
+BUILDS = {"default": DEFAULT_BUILD, "small": SMALL_BUILD}
+CI_SEEDS = (1, 2)
+
+
+@cocotb.test()
+async def mix(dut):
+    run = await Mix(dut).start()
+    await run.run()
+
+
+def regress_cases():
+    """Seeds for make regress: SK_REGRESS_SEEDS seeds from SK_REGRESS_FIRST on every build in SK_REGRESS_BUILDS."""
+    count = int(os.environ.get("SK_REGRESS_SEEDS", "0"))
+    first = int(os.environ.get("SK_REGRESS_FIRST", "1"))
+    builds = os.environ.get("SK_REGRESS_BUILDS", "default small").split()
+    return [pytest.param(name, seed, id=f"{name}-seed{seed}") for name in builds for seed in range(first, first + count)]
+
+
+@pytest.mark.sim
+@pytest.mark.parametrize("build, seed", [pytest.param(name, seed, id=f"{name}-seed{seed}") for name in BUILDS for seed in CI_SEEDS])
+def test_mix(build, seed):
+    run_cocotb("test_mix", BUILDS[build], testcase="mix", seed=seed)
+
+
+# Collect the regression seeds only when asked, so that CI runs the fixed seeds alone
+if regress_cases():
+
+    @pytest.mark.sim
+    @pytest.mark.parametrize("build, seed", regress_cases())
+    def test_mix_regress(build, seed):
+        run_cocotb("test_mix", BUILDS[build], testcase="mix", seed=seed)
