@@ -350,3 +350,17 @@ def test_freed_range():
     harness.step(5)
     with pytest.raises(AxiProtocolError, match="still returning"):
         harness.mem.free_range(0x9000, 0x1000, harness.cycle, "frame 9")
+
+
+def test_freed_range_ignores_named_ids():
+    harness = Harness(ReadPortConfig(latency=4))
+    harness.mem.free_range(0xA000, 0x1000, 0, "frame 10", ignore={("r1", 15)})
+    master = ReadMaster(harness.top, "axi_r1", [(15, 0xA000, 1)])
+    harness.masters.append(master)
+    print("a copy read of a freed frame is allowed when its ID is ignored")
+    harness.step(12)
+    assert len(master.beats) == 1
+    print("a KV read of the same frame still fails")
+    master.bursts.append((0, 0xA040, 1))
+    with pytest.raises(AxiProtocolError, match="frame 10"):
+        harness.step(4)

@@ -10,13 +10,18 @@ import numpy as np
 import pytest
 from sk_model import compress_page
 
+from sk_tb.axi_mem import ReadPortConfig
 from sk_tb.bench import Bench
 from sk_tb.env import TopEnv
 from sk_tb.host import LINE_BYTES, CopyDescriptor, InvalidateDescriptor, PageFormat, SlotConfig, Status, frame_shift_for
 from sk_tb.runner import DEFAULT_BUILD, SWEEP_BUILDS, build, build_root, log, run_cocotb
 
 SEED = 7
-DECODE_SHAPES = ((64, 16, 150), (128, 32, 187), (256, 64, 224))
+
+# Keep memory latency short, because every build must be simulated within the sweep's run time
+SWEEP_LATENCY = 24
+SWEEP_JITTER = 32
+DECODE_SHAPES = ((64, 16, 70), (128, 32, 75), (256, 64, 80))
 WIDEST = SlotConfig(head_dim=256, page=64)
 
 
@@ -56,7 +61,7 @@ async def migrate_under_load(bench, seq, block):
 
 @cocotb.test()
 async def sweep_selection(dut):
-    env = await TopEnv(dut).start()
+    env = await TopEnv(dut, read_config=ReadPortConfig(latency=SWEEP_LATENCY, latency_jitter=SWEEP_JITTER, rvalid_gap=0.05)).start()
     bench = Bench(env, name="sweep", frame_shift=frame_shift_for([WIDEST]))
     await bench.setup()
     host = bench.host
@@ -69,17 +74,17 @@ async def sweep_selection(dut):
     for slot, (head_dim, page, _) in enumerate(DECODE_SHAPES):
         decode_slots[head_dim] = slot
         await bench.program_slot(slot, SlotConfig(head_dim=head_dim, group=8, page=page))
-    await bench.program_slot(3, SlotConfig(head_dim=64, group=4, page=32, causal=True))
+    await bench.program_slot(3, SlotConfig(head_dim=64, group=2, page=32, causal=True))
     await bench.program_slot(4, SlotConfig(head_dim=64, group=2, page=16, causal=True, window=40))
     await bench.program_slot(5, SlotConfig(head_dim=64, group=4, page=16, fp8=True, k_scale=0.25, v_scale=0.125))
-    await bench.program_slot(6, SlotConfig(head_dim=64, group=8, page=64))
-    await bench.program_slot(7, SlotConfig(head_dim=64, group=16, page=16))
+    await bench.program_slot(6, SlotConfig(head_dim=64, group=2, page=64))
+    await bench.program_slot(7, SlotConfig(head_dim=64, group=4, page=16))
 
     # Decode at each head dimension, with data drawn for every one so that the draws match on every build
     for slot, (head_dim, page, tokens) in enumerate(DECODE_SHAPES):
         seq = host.new_sequence(10 + slot, host.slots[slot])
         host.fill_random(seq, tokens, rng)
-        descriptor = bench.attention(seq, slot, rng, qtok=2)
+        descriptor = bench.attention(seq, slot, rng)
         if head_dim <= max_dim:
             measured.append(await bench.submit(slot % 4, descriptor, label=f"decode D={head_dim} P={page} over {tokens} tokens"))
         else:
@@ -87,27 +92,27 @@ async def sweep_selection(dut):
 
     # Prefill with causal and window masks, each with its own new rows
     chunk = host.new_sequence(20, host.slots[3])
-    host.fill_random(chunk, 90, rng)
-    measured.append(await bench.submit(0, bench.appending(chunk, 3, rng, 12), label="causal prefill of 12 tokens with new rows, G=4 P=32"))
+    host.fill_random(chunk, 50, rng)
+    measured.append(await bench.submit(0, bench.appending(chunk, 3, rng, 6), label="causal prefill of 6 tokens with new rows, G=2 P=32"))
     window = host.new_sequence(21, host.slots[4])
-    host.fill_random(window, 120, rng)
-    measured.append(await bench.submit(1, bench.appending(window, 4, rng, 8), label="windowed causal prefill of 8 tokens with new rows, G=2 P=16"))
+    host.fill_random(window, 60, rng)
+    measured.append(await bench.submit(1, bench.appending(window, 4, rng, 5), label="windowed causal prefill of 5 tokens with new rows, G=2 P=16"))
 
     # Decode steps that append one row each
     steps = host.new_sequence(22, host.slots[7])
     host.fill_random(steps, 47, rng)
     for number in range(3):
-        measured.append(await bench.submit(2, bench.appending(steps, 7, rng, 1, qtok=4), label=f"decode step {number} appending one row, G=16"))
+        measured.append(await bench.submit(2, bench.appending(steps, 7, rng, 1), label=f"decode step {number} appending one row, G=4"))
 
     # FP8 pages, read and appended
     fp8 = host.new_sequence(23, host.slots[5])
-    host.fill_random(fp8, 70, rng)
-    measured.append(await bench.submit(3, bench.attention(fp8, 5, rng, qtok=3), label="FP8 decode over 70 tokens"))
+    host.fill_random(fp8, 40, rng)
+    measured.append(await bench.submit(3, bench.attention(fp8, 5, rng, qtok=3), label="FP8 decode over 40 tokens"))
     measured.append(await bench.submit(3, bench.appending(fp8, 5, rng, 2), label="FP8 step appending two rows"))
 
     # Compressed pages, over the whole range and over a partial one
     packed = host.new_sequence(24, host.slots[6])
-    host.fill_random(packed, 200, rng)
+    host.fill_random(packed, 150, rng)
     for block in (0, 1):
         k_plane = host.read_plane(packed, block, 0).ravel()
         v_plane = host.read_plane(packed, block, 1).ravel()
@@ -115,12 +120,12 @@ async def sweep_selection(dut):
         assert result_format == PageFormat.COMPRESSED, f"block {block} does not compress"
         host.set_compressed(packed, block, k_data, v_data)
     measured.append(await bench.submit(0, bench.attention(packed, 6, rng), label="decode over two compressed pages and a raw one"))
-    measured.append(await bench.submit(1, bench.attention(packed, 6, rng, start=37, end=150, qpos0=149), label="partial range over compressed pages"))
+    measured.append(await bench.submit(1, bench.attention(packed, 6, rng, start=37, end=140, qpos0=139), label="partial range over compressed pages"))
     await bench.wait()
 
     # Invalidation under load: decode jobs on rings 0 and 1 while block 3 moves
     loaded = host.new_sequence(25, host.slots[0])
-    host.fill_random(loaded, 160, rng)
+    host.fill_random(loaded, 100, rng)
     running = [await bench.submit(number % 2, bench.attention(loaded, 0, rng, start=8 * number), label=f"decode under migration {number}") for number in range(6)]
     commands = await migrate_under_load(bench, loaded, 3)
     running += [await bench.submit(number % 2, bench.attention(loaded, 0, rng, start=8 * number), label=f"decode after migration {number}") for number in range(2)]

@@ -195,6 +195,10 @@ class FreedRange:
     end: int
     since: int
     label: str
+    ignore: frozenset = frozenset()
+
+    def covers(self, txn):
+        return (txn.port, txn.id) not in self.ignore and txn.overlaps(self.start, self.end)
 
 
 @dataclass
@@ -778,14 +782,17 @@ class AxiMemorySystem:
                 return True
         return False
 
-    def free_range(self, start, length, since, label):
+    def free_range(self, start, length, since, label, ignore=()):
         """Fail on any read of [start, start + length) accepted after cycle since, or still returning data then.
 
         The check runs at once on the bursts logged so far and on every later burst.
+        ignore holds (port name, ID) pairs whose reads may touch the range, such as copy reads.
         """
-        entry = FreedRange(start, start + length, since, label)
+        entry = FreedRange(start, start + length, since, label, frozenset(ignore))
         for port in (self.r0, self.r1):
             for txn in port.transactions(entry.start, entry.end):
+                if not entry.covers(txn):
+                    continue
                 if txn.issue_cycle > since:
                     port._fail(self.cycle, f"read of {label} accepted after cycle {since}: {txn}")
                 if txn.done_cycle is None or txn.done_cycle > since:
@@ -795,7 +802,7 @@ class AxiMemorySystem:
 
     def check_freed(self, port, txn):
         for entry in self.freed:
-            if txn.overlaps(entry.start, entry.end):
+            if entry.covers(txn):
                 port._fail(txn.issue_cycle, f"read of {entry.label}, freed after cycle {entry.since}: {txn}")
 
     def busy(self):

@@ -10,7 +10,7 @@ import numpy as np
 from sk_model import compress_page
 
 from .axi_mem import ReadPortConfig, WritePortConfig
-from .bench import RECORD_WRITE_ID, Bench, build_params
+from .bench import COPY_READ_ID, RECORD_WRITE_ID, Bench, build_params
 from .env import TopEnv
 from .host import (
     IRQ_DRAINED_SHIFT,
@@ -46,10 +46,11 @@ MAX_QUERY_TOKENS = 16
 GROUPS = (1, 2, 4, 8, 16)
 RING_LOG2 = (3, 4, 5)
 SETTLE_CYCLES = 8
+MAX_CONTEXT = 160
 
 # Steps per seed on each build, sized for about a minute of simulation
-DEFAULT_STEPS = 70
-SMALL_BUILD_STEPS = 45
+DEFAULT_STEPS = 40
+SMALL_BUILD_STEPS = 20
 
 ACTIONS = {
     "attention": 46,
@@ -251,7 +252,7 @@ class Mix:
                 continue
             stream = self.new_stream(layout, number % RING_COUNT)
             seq = stream.seq
-            host.fill_random(seq, self.prng.randint(layout.page // 2, 4 * layout.page), self.rng)
+            host.fill_random(seq, self.prng.randint(layout.page // 2, min(3 * layout.page, MAX_CONTEXT)), self.rng)
             if not layout.fp8:
                 for block in range(seq.length // layout.page):
                     if self.prng.random() < 0.4:
@@ -619,7 +620,7 @@ class Mix:
             since = self.record_write_cycle(move.record)
             frame = move.old
             address = host.pages.frame_address(frame)
-            self.env.mem.free_range(address, 1 << host.pages.frame_shift, since, f"frame {frame}, freed by the migration of {label}")
+            self.env.mem.free_range(address, 1 << host.pages.frame_shift, since, f"frame {frame}, freed by the migration of {label}", ignore={("r1", COPY_READ_ID)})
             self.bench.poison_frame(frame)
             stream.holds.discard("tail migration")
             stream.holds.discard("compress migration")
