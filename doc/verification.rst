@@ -15,7 +15,7 @@ Each seed sets up the following:
 - one more sequence whose frame of one block answers every read with SLVERR,
 - random ring sizes and weighted round-robin weights.
 
-Then it takes a fixed number of random steps (``SK_MIX_STEPS`` or ``+sk_mix_steps`` overrides it). The steps are:
+Then it takes a fixed number of random steps, 40 on the default build and 20 on the smallest build, where every job costs eight times more cycles (``SK_MIX_STEPS`` or ``+sk_mix_steps`` overrides the count). Contexts start at up to 160 tokens and grow with appends. The steps are:
 
 .. list-table::
    :header-rows: 1
@@ -70,4 +70,4 @@ Each sweep point moves one parameter away from the default build:
      - 16, 64 (256)
 
 
-``make lint`` and ``make elab`` check every point with the same tools and waivers as the shipped builds, three points at a time (``SWEEP_JOBS``). ``make sweep`` runs outside CI. It builds every point and runs one selection of jobs on it: a decode at each head dimension the build allows, causal and windowed prefill with new rows, decode steps that append one row, FP8 reads and appends, decode over compressed pages, and a page migration with its invalidation while decode jobs run. Every job is checked against the model, and a digest of each job's status, masked rows, outputs and LSE must equal the default build's. A decode above the point's MAX_HEAD_DIM is the only job a point may leave out.
+``make lint`` and ``make elab`` check every point with the same tools and waivers as the shipped builds, three points at a time (``SWEEP_JOBS``). ``make sweep`` runs outside CI. It builds every point and runs one selection of jobs on it: a decode at each head dimension the build allows, causal and windowed prefill with new rows, decode steps that append one row, FP8 reads and appends, decode over compressed pages, and a page migration with its invalidation while decode jobs run. Memory latency is kept at 24 to 56 cycles, so that all ten points can be simulated in one run. Every job is checked against the model, and a digest of each job's status, masked rows, outputs and LSE must equal the default build's. A decode above the point's MAX_HEAD_DIM is the only job a point may leave out.
