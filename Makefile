@@ -188,7 +188,8 @@ regress:
 sweep:
 	@mkdir -p $(BUILD)/sweep
 	SK_SWEEP=1 SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-1} \
-	  $(PYTHON) -m pytest -q dv/tests/test_sweep.py -p no:cacheprovider -n 2 --junitxml=$(BUILD)/sweep/junit.xml
+	  $(PYTHON) -m pytest -q -rA dv/tests/test_sweep.py -p no:cacheprovider -n $(SWEEP_JOBS) \
+	  $(if $(SWEEP_SELECT),-k "$(SWEEP_SELECT)") --junitxml=$(BUILD)/sweep/junit.xml
 
 model:
 	$(MAKE) -C dv/murphi

@@ -175,6 +175,8 @@ def default_digests():
 
 
 def compare_with_default(config):
+    # Build the point before waiting for the default build's digests, so that both can build at once
+    build(config)
     reference = default_digests()
     digests = selection_digests(config)
     log(f"{config.name}: {len(digests)} jobs against {len(reference)} on the default build")
