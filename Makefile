@@ -45,7 +45,8 @@ endif
 # Sweep points, one parameter moved from the default build at a time
 SWEEP_POINTS := LANES=64 LANES=128 LANES=256 MAX_HEAD_DIM=64 MAX_HEAD_DIM=128 \
 	MAX_BURSTS=1 MAX_BURSTS=2 MAX_BURSTS=4 BTC_ENTRIES=16 BTC_ENTRIES=64
-SWEEP_JOBS ?= 3
+SWEEP_JOBS ?= 6
+SWEEP_SIM_JOBS ?= 2
 SEEDS ?= 10
 FIRST_SEED ?= 1
 REGRESS_BUILDS ?= default small
@@ -188,7 +189,7 @@ regress:
 sweep:
 	@mkdir -p $(BUILD)/sweep
 	SK_SWEEP=1 SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-1} \
-	  $(PYTHON) -m pytest -q -rA dv/tests/test_sweep.py -p no:cacheprovider -n $(SWEEP_JOBS) \
+	  $(PYTHON) -m pytest -q -rA dv/tests/test_sweep.py -p no:cacheprovider -n $(SWEEP_SIM_JOBS) \
 	  $(if $(SWEEP_SELECT),-k "$(SWEEP_SELECT)") --junitxml=$(BUILD)/sweep/junit.xml
 
 model:

@@ -70,4 +70,4 @@ Each sweep point moves one parameter away from the default build:
      - 16, 64 (256)
 
 
-``make lint`` and ``make elab`` check every point with the same tools and waivers as the shipped builds, three points at a time (``SWEEP_JOBS``). ``make sweep`` runs outside CI. It builds every point and runs one selection of jobs on it: a decode at each head dimension the build allows, causal and windowed prefill with new rows, decode steps that append one row, FP8 reads and appends, decode over compressed pages, and a page migration with its invalidation while decode jobs run. Memory latency is kept at 24 to 56 cycles, so that all ten points can be simulated in one run. Every job is checked against the model, and a digest of each job's status, masked rows, outputs and LSE must equal the default build's. A decode above the point's MAX_HEAD_DIM is the only job a point may leave out. ``SWEEP_SELECT`` passes a pytest ``-k`` expression to run some points only (for example ``SWEEP_SELECT=l64_`` for LANES=64), and ``SWEEP_JOBS`` sets how many run at once.
+``make lint`` and ``make elab`` check every point with the same tools and waivers as the shipped builds, six points at a time (``SWEEP_JOBS``). One point takes about 30 s of CPU time in Verilator lint and 85 s in Yosys, with a peak of 1.8 GB. ``make sweep`` runs outside CI. It builds every point and runs one selection of jobs on it: a decode at each head dimension the build allows, causal and windowed prefill with new rows, decode steps that append one row, FP8 reads and appends, decode over compressed pages, and a page migration with its invalidation while decode jobs run. Memory latency is kept at 24 to 56 cycles, so that all ten points can be simulated in one run. Every job is checked against the model, and a digest of each job's status, masked rows, outputs and LSE must equal the default build's. A decode above the point's MAX_HEAD_DIM is the only job a point may leave out. ``SWEEP_SELECT`` passes a pytest ``-k`` expression to run some points only (for example ``SWEEP_SELECT=l64_`` for LANES=64), and ``SWEEP_SIM_JOBS`` (2) sets how many run at once.

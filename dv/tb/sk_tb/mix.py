@@ -558,6 +558,8 @@ class Mix:
         host = self.bench.host
         seq = stream.seq
         label = f"{stream.name} block {move.block}"
+
+        # Copy or compress into the new frame, again after an abort or a stale slot
         if move.state == "copy":
             if move.command is not None and move.command.record is None:
                 return
@@ -579,6 +581,7 @@ class Mix:
                 move.command = await self.submit(move.ring, descriptor, f"{move.kind} for the migration of {label} (try {move.tries})")
                 return
 
+        # Point the entry at the new frame
         if move.state == "remap":
             entry = seq.entries[move.block]
             if move.kind == "compress":
@@ -599,6 +602,7 @@ class Mix:
             move.state = "invalidate"
             move.command = None
 
+        # Invalidate and wait for the record
         if move.state == "invalidate":
             if move.command is not None and move.command.record is None:
                 return
@@ -614,6 +618,7 @@ class Mix:
                 move.command = await self.submit(ring, descriptor, f"{what} for the migration of {label}")
                 return
 
+        # Fence the old frame from the record on and fill it with poison
         if move.state == "free":
             if self.commands_reading(move.old):
                 return
@@ -847,6 +852,7 @@ class Mix:
             await self.idle()
 
     async def run(self):
+        # Take one random action per step, after checking records and moving open procedures on
         names = list(ACTIONS)
         weights = [ACTIONS[name] for name in names]
         for number in range(self.steps):
