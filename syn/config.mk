@@ -42,7 +42,7 @@ export SYNTH_HIERARCHICAL ?= $(if $(filter $(SK_DESIGN),$(SK_HIERARCHICAL)),1,0)
 # decoder's word FIFO (8 x 543 bits of flops) breaks that rule. The limit is
 # raised to its size for the designs that contain it, so that their timing
 # can be measured until the FIFO is split, and the table marks those runs.
-SK_MEMORY_WAIVED = sk_syn_page_decoder sk_top
+SK_MEMORY_WAIVED =
 export SYNTH_MEMORY_MAX_BITS ?= $(if $(filter $(SK_DESIGN),$(SK_MEMORY_WAIVED)),4344,4096)
 
 # Time at the slow corner, check hold at the fast one

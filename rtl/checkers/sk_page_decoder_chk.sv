@@ -26,6 +26,7 @@ module sk_page_decoder_chk
     input logic         [CONTEXTS-1:0] fwd_ready,
     input logic                        word_push,
     input logic                        word_in_ready,
+    input logic                        word_aligned,
     input logic                        out_push,
     input logic                        out_in_ready,
     input logic                        range_phase,
@@ -76,6 +77,10 @@ module sk_page_decoder_chk
   assert_word_space :
   assert property (word_push |-> word_in_ready)
   else $error("word FIFO push without space");
+
+  assert_word_aligned :
+  assert property (word_aligned)
+  else $error("word data and plane FIFOs out of step");
 
   assert_out_space :
   assert property (out_push |-> out_in_ready)

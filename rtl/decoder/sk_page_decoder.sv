@@ -31,7 +31,6 @@ module sk_page_decoder
   end
 
   typedef struct packed {
-    logic [DATA_W-1:0]  data;
     logic [CTX_W-1:0]   ctx;
     sk_format_e         format;
     logic [6:0]         token_lo;
@@ -39,7 +38,7 @@ module sk_page_decoder
     logic [LINES_W-1:0] lines;
     logic               sop;
     logic               job_end;
-  } word_t;
+  } side_t;
 
   // Compressed plane and its kept tokens
   typedef struct packed {
@@ -56,21 +55,27 @@ module sk_page_decoder
   } out_t;
 
   // Buffer plane beats
-  word_t                      word_in;
-  word_t                      head;
+  // The data and the plane fields sit in two FIFOs that push and pop together, so neither
+  // storage array exceeds the flop limit of the flow.
+  side_t                      side_in;
+  side_t                      head;
+  logic  [        DATA_W-1:0] head_data_word;
   logic                       word_push;
   logic                       word_pop;
   logic                       head_valid;
   logic  [WordCountWidth-1:0] word_count;
   logic  [WordCountWidth-1:0] word_count_next;
   logic                       beat_ready_q;
-  // Pushes are limited by the registered space flag, so the FIFO's own ready is only checked.
+  // Pushes are limited by the registered space flag, so the FIFOs' own ready is only checked,
+  // and the data FIFO's valid and count repeat those of the side FIFO.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       word_in_ready;
+  logic                       data_in_ready;
+  logic                       data_valid;
+  logic  [WordCountWidth-1:0] data_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign word_in = '{
-          data: beat.data,
+  assign side_in = '{
           ctx: beat.plane.ctx,
           format: beat.plane.format,
           token_lo: beat.plane.token_lo,
@@ -83,18 +88,33 @@ module sk_page_decoder
   assign beat.ready = beat_ready_q;
 
   sk_fifo #(
-      .WIDTH($bits(word_t)),
+      .WIDTH($bits(side_t)),
       .DEPTH(WordDepth)
   ) u_word_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (word_push),
       .in_ready (word_in_ready),
-      .in_data  (word_in),
+      .in_data  (side_in),
       .out_valid(head_valid),
       .out_ready(word_pop),
       .out_data (head),
       .count    (word_count)
+  );
+
+  sk_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(WordDepth)
+  ) u_data_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (word_push),
+      .in_ready (data_in_ready),
+      .in_data  (beat.data),
+      .out_valid(data_valid),
+      .out_ready(word_pop),
+      .out_data (head_data_word),
+      .count    (data_count)
   );
 
   // Offer space only when a slot is known to be free next cycle
@@ -201,7 +221,7 @@ module sk_page_decoder
       (head_empty || comp_in_ready);
   assign comp_in_valid = (head_comp && head.sop && !feed_open && plane_room && !head_empty) ||
       (head_more && feed_open) || pad;
-  assign comp_in_data = pad ? '0 : head.data;
+  assign comp_in_data = pad ? '0 : head_data_word;
   assign comp_feed = comp_in_valid && comp_in_ready;
   assign comp_pop = (comp_feed && !pad) || (comp_start && head_empty) || (head_more && !feed_open);
   assign comp_steps = pre_steps[head.ctx];
@@ -327,7 +347,7 @@ module sk_page_decoder
       src_job_end = head.job_end;
       src_ctx = head.ctx;
       src_format = head.format;
-      src_data = head.data;
+      src_data = head_data_word;
     end
   end
 
