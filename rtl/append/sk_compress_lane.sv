@@ -28,10 +28,8 @@ module sk_compress_lane #(
   localparam int PackBits = CodeBits + WordBits;
   localparam int SumWidth = 16;
   localparam int SumCountWidth = 7;
-  localparam int MaxParameter = 7;
   localparam logic [SumWidth-1:0] StartSum = 16'd4;
   localparam logic [SumCountWidth-1:0] StartCount = 7'd1;
-  localparam logic [SumCountWidth-1:0] CountLimit = 7'd64;
   localparam logic [2:0] StartParameter = 3'd2;
   localparam logic [7:0] StartExponent = 8'd127;
 
@@ -78,28 +76,27 @@ module sk_compress_lane #(
   assign rice_code = ~({CodeBits{1'b1}} >> ones) | ({tail, 8'd0} >> (5'(ones) + 5'd1));
 
   logic [2:0] parameter_next;
-  logic [SumWidth-1:0] sum_added;
-  logic sum_full;
+  logic [SumWidth-1:0] sum_next;
+  logic [SumCountWidth-1:0] sum_count_next;
 
-  always_comb begin
-    parameter_next = '0;
-    for (int k = 0; k < MaxParameter; k++) begin
-      if ((SumWidth'(sum_count_use) << k) < sum_use) begin
-        parameter_next = parameter_next + 3'd1;
-      end
-    end
-  end
-
-  assign sum_added = sum_use + SumWidth'(mapped);
-  assign sum_full  = sum_count_use == CountLimit;
+  sk_rice_sums #(
+      .MAPPED_WIDTH(8)
+  ) u_sums (
+      .sum        (sum_use),
+      .count      (sum_count_use),
+      .mapped     (mapped),
+      .parameter_k(parameter_next),
+      .sum_next   (sum_next),
+      .count_next (sum_count_next)
+  );
 
   always_ff @(posedge clk) begin
     if (code_step) begin
       code <= escape ? {8'hFF, mapped, raw} : rice_code;
       length <= escape ? 5'd24 : 5'(ones) + 5'(parameter_use) + 5'd9;
       parameter_k <= parameter_next;
-      sum <= sum_full ? sum_added >> 1 : sum_added;
-      sum_count <= (sum_full ? CountLimit >> 1 : sum_count_use) + 7'd1;
+      sum <= sum_next;
+      sum_count <= sum_count_next;
     end
   end
 

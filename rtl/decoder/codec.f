@@ -1,3 +1,4 @@
+sk_rice_sums.sv
 sk_comp_word_fifo.sv
 sk_comp_lane.sv
 sk_comp_decoder.sv

@@ -170,13 +170,15 @@ module sk_comp_decoder
     end
   end
 
+  // Select with an AND-OR tree, because exactly one index matches each lane's prefix
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       routed[lane] = '0;
       for (int index = 0; index <= lane; index++) begin
-        if (32'(prefix[lane]) == index && AheadWidth'(index) < words_ahead) begin
-          routed[lane] = aligned[index];
-        end
+        routed[lane] = routed[lane] | (32'(prefix[lane]) == index ? aligned[index] : '0);
+      end
+      if (AheadWidth'(prefix[lane]) >= words_ahead) begin
+        routed[lane] = '0;
       end
     end
   end

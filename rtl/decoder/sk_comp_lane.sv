@@ -24,12 +24,10 @@ module sk_comp_lane #(
   localparam int SumWidth = 16;
   localparam int CountWidth = 7;
   localparam int MappedWidth = 10;
-  localparam int MaxParameter = 7;
   localparam logic [LevelWidth-1:0] RequestLevel = 7'd72;
   localparam logic [LevelWidth-1:0] StartLevel = 7'd64;
   localparam logic [SumWidth-1:0] StartSum = 16'd4;
   localparam logic [CountWidth-1:0] StartCount = 7'd1;
-  localparam logic [CountWidth-1:0] CountLimit = 7'd64;
   localparam logic [2:0] StartParameter = 3'd2;
   localparam logic [7:0] StartExponent = 8'd127;
 
@@ -87,24 +85,22 @@ module sk_comp_lane #(
   assign element = {raw[7], exponent_next, raw[6:0]};
 
   // Update the running sums
-  // A corrupt stream can give M up to 1023, and 4 + 64 x 1023 still fits the 16-bit sum.
-  logic [SumWidth-1:0] sum_added;
-  logic sum_full;
+  // A corrupt stream can give M up to 1023, and 4 + 64 x 1023 still fits the 16-bit sum. The
+  // parameter is compared a cycle after the sums it uses.
+  logic [  SumWidth-1:0] sum_next;
+  logic [CountWidth-1:0] sum_count_next;
+  logic [           2:0] parameter_next;
 
-  assign sum_added = sum + SumWidth'(mapped);
-  assign sum_full  = sum_count == CountLimit;
-
-  // Compare the parameter a cycle after the sums it uses
-  logic [2:0] parameter_next;
-
-  always_comb begin
-    parameter_next = '0;
-    for (int k = 0; k < MaxParameter; k++) begin
-      if ((SumWidth'(sum_count) << k) < sum) begin
-        parameter_next = parameter_next + 3'd1;
-      end
-    end
-  end
+  sk_rice_sums #(
+      .MAPPED_WIDTH(MappedWidth)
+  ) u_sums (
+      .sum        (sum),
+      .count      (sum_count),
+      .mapped     (mapped),
+      .parameter_k(parameter_next),
+      .sum_next   (sum_next),
+      .count_next (sum_count_next)
+  );
 
   // Insert the step's word behind the held bits, then drop the code
   logic [ MergeBits-1:0] merged;
@@ -136,14 +132,15 @@ module sk_comp_lane #(
       level <= total - 7'(length);
       pending <= route && route_request;
       parameter_k <= parameter_next;
-      sum <= sum_full ? sum_added >> 1 : sum_added;
-      sum_count <= (sum_full ? CountLimit >> 1 : sum_count) + 7'd1;
+      sum <= sum_next;
+      sum_count <= sum_count_next;
       exponent <= exponent_next;
     end
   end
 
+  // Load a word only into a lane that asked for one
   always_ff @(posedge clk) begin
-    if (route) begin
+    if (route && route_request) begin
       word <= route_word;
     end
   end
