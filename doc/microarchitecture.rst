@@ -332,7 +332,7 @@ Each port arbitrates round-robin between KV bursts and its side channel into a r
 Page decoders
 -------------
 
-``sk_page_decoder`` is instantiated twice, with ``PLANE`` 0 on ``beat_k`` and ``fwd_k`` and ``PLANE`` 1 on ``beat_v`` and ``fwd_v``. Beats enter an 8-beat word FIFO whose ready is registered from the count.
+``sk_page_decoder`` is instantiated twice, with ``PLANE`` 0 on ``beat_k`` and ``fwd_k`` and ``PLANE`` 1 on ``beat_v`` and ``fwd_v``. Beats enter an 8-beat word FIFO whose ready is registered from the count. The FIFO is built from two ``sk_fifo`` instances that push and pop together, one for the 512 data bits and one for the 31 bits of plane fields, because a single 8 x 543-bit array would exceed the 4,096-bit limit for flop arrays.
 
 The sequencer works on the head beat. At the first beat of a job it loads the job geometry, which was registered from the context a cycle earlier: the lead tokens from the tile start to ``start``, the tokens in range, the trailing tokens to the tile end, the distance from ``start`` to ``qpos0`` and the new-row count. Lead and trailing tokens are emitted as zero slices without a beat. A token in range takes ``D/32`` cycles, one slice per cycle. A BF16 beat is one slice, and an FP8 beat holds two slices, its low half first, converted by 32 combinational ``sk_fp8_to_bf16`` cells. A forwarded token waits for ``fwd.ready[c]``, reads its slice from the forward buffer and drops the plane data. The slot format is checked against the plane format at each beat. A mismatch stops the job with one ``EV_ERROR`` (format mismatch) and drops the rest of its beats.
 
@@ -477,7 +477,7 @@ Copy and compress
 
 The copy engine takes one command at a time. It reads the K plane and then the V plane of the source frame on ``copy_rd`` into a 128-beat buffer, with space reserved before each read, and moves one plane at a time to the writer. The writer buffers 64 beats and issues bursts of up to 32 beats that stop at 4 KiB, with four open. A copy moves k_lines and v_lines lines. A compress reads the raw planes (``2PD/64`` lines each) through the encoder and writes the compressed streams. When either stream turns out longer than its raw plane, the writer drops the excess, the engine waits for all write responses of the pass and then runs a plain copy of the raw planes, reporting BF16. ``EV_COPY_DONE`` carries the status, the result format and the line counts.
 
-The encoder has 32 ``sk_compress_lane`` lanes, one per element lane, each with a 10-word queue. The lanes code one 32-element step per input beat, with the Rice parameter compared a cycle after the sums it uses. A scheduler replays the decoder's word demand with the worst-case request rule and takes the words of 16 lanes per cycle in lane order. One step therefore costs two cycles. ``sk_compress_pack`` packs the words into beats through a 6-beat output FIFO that can take two beats in one cycle.
+The encoder has 32 ``sk_compress_lane`` lanes, one per element lane, each with a 10-word queue. The lanes code one 32-element step per input beat, with the Rice parameter compared a cycle after the sums it uses. The encoder and decoder lanes share ``sk_rice_sums`` for that compare and for the running-sum update. A scheduler replays the decoder's word demand with the worst-case request rule and takes the words of 16 lanes per cycle in lane order. One step therefore costs two cycles. ``sk_compress_pack`` packs the words into beats through a 6-beat output FIFO that can take two beats in one cycle.
 
 Kill, abort and errors
 ----------------------
