@@ -45,6 +45,28 @@ bind sk_score_drain sk_score_drain_chk #(
     .busy          (busy)
 );
 
+bind sk_tile_fill sk_tile_fill_chk #(
+    .COUNT_WIDTH(CountWidth)
+) u_tile_fill_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .elem_valid    (elem_valid),
+    .elem_ready    (elem_ready),
+    .elem_job_end  (elem_job_end),
+    .tile_open     (tile_open),
+    .tile_done     (tile_done),
+    .in_tile       (in_tile),
+    .write_enable  (write_enable),
+    .write_buffer  (write_buffer),
+    .busy          (busy),
+    .complete      (complete),
+    .written_0     (written[0]),
+    .written_1     (written[1]),
+    .tile_last_beat(tile_last_beat),
+    .release_valid (release_valid),
+    .release_buffer(release_buffer)
+);
+
 bind sk_softmax sk_softmax_chk #(
     .PROW_DEPTH (ProwDepth),
     .COUNT_WIDTH(ProwCountWidth)

@@ -1,4 +1,4 @@
-rtl/score/sk_score_kbuf.sv
+rtl/score/sk_tile_fill.sv
 rtl/score/sk_score_qload.sv
 rtl/score/sk_score_mac.sv
 rtl/score/sk_score_drain.sv

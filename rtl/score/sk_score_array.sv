@@ -18,13 +18,14 @@ module sk_score_array
   localparam int RowShift = $clog2(RowsPar);
   localparam int MaxSlices = MAX_HEAD_DIM / SLICE_DIMS;
   localparam int SliceWidth = $clog2(MaxSlices);
-  localparam int CountWidth = $clog2(TILE_TOKENS * MaxSlices + 1);
   localparam int GroupWidth = (MAX_ROWS / RowsPar > 1) ? $clog2(MAX_ROWS / RowsPar) : 1;
   localparam int BaseWidth = TOKEN_W - TILE_TOKEN_W;
   localparam int HeadWidth = 4;
   localparam int StepWidth = (RowsPar > 1) ? $clog2(RowsPar) : 1;
-  // Cover the K read, product, 32-input tree and accumulator add
-  localparam int DrainDelay = 1 + 1 + 2 * $clog2(SLICE_DIMS) + 2;
+  localparam int QtileDepth = 4;
+  localparam int TileAddressWidth = 1 + TILE_TOKEN_W + SliceWidth;
+  // Cover the K read and copy, product, 32-input tree and accumulator add
+  localparam int DrainDelay = 1 + 1 + 1 + 2 * $clog2(SLICE_DIMS) + 2;
 
   if (LANES != 64 && LANES != 128 && LANES != 256 && LANES != 512) begin : g_lanes_check
     $error("sk_score_array LANES must be 64, 128, 256 or 512");
@@ -39,13 +40,12 @@ module sk_score_array
   logic                    item_job_end;
   logic                    item_buffer;
   logic [       CTX_W-1:0] item_ctx;
-  logic [   BaseWidth-1:0] item_base;
   logic                    qtile_valid;
   logic                    qtile_pop;
   logic [       CTX_W-1:0] qtile_ctx;
-  logic [  CountWidth-1:0] written       [2];
-  logic [             1:0] complete;
-  logic [ TILE_TOKENS-1:0] out_of_range  [2];
+  logic [   BaseWidth-1:0] tile_base      [2];
+  logic [ TILE_TOKENS-1:0] out_of_range   [2];
+  logic                    slice_ready;
   logic                    release_valid;
   logic                    issue_valid;
   logic [      DATA_W-1:0] k_data;
@@ -54,44 +54,84 @@ module sk_score_array
   logic                    active;
   logic                    cur_buffer;
   logic [       CTX_W-1:0] cur_ctx;
-  logic [   BaseWidth-1:0] cur_base;
   logic [  SliceWidth-1:0] slices_m1;
   logic [  GroupWidth-1:0] groups_m1;
-  logic [  CountWidth-1:0] slice_floor;
   logic [  GroupWidth-1:0] group;
   logic [  SliceWidth-1:0] slice;
   logic [TILE_TOKEN_W-1:0] token;
 
-  sk_score_kbuf #(
+  // Track the K tile fill
+  // Slice readiness already covers a closed tile
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [             1:0] complete;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    qtile_in_ready;
+  logic                    tile_open;
+  logic                    write_enable;
+  logic                    write_buffer;
+
+  sk_tile_fill #(
       .MAX_HEAD_DIM(MAX_HEAD_DIM)
-  ) u_kbuf (
+  ) u_fill (
       .clk           (clk),
       .rst_n         (rst_n),
       .ctx_state     (ctx.ctx),
       .elem_valid    (k.valid),
       .elem_ready    (k.ready),
-      .elem_data     (k.data),
       .elem_tag      (k.tag),
       .elem_job_end  (k.job_end),
+      .open_ready    (qtile_in_ready),
+      .tile_open     (tile_open),
+      .write_enable  (write_enable),
+      .write_buffer  (write_buffer),
       .item_valid    (item_valid),
       .item_pop      (item_pop),
       .item_job_end  (item_job_end),
       .item_buffer   (item_buffer),
       .item_ctx      (item_ctx),
-      .item_base     (item_base),
-      .qtile_valid   (qtile_valid),
-      .qtile_pop     (qtile_pop),
-      .qtile_ctx     (qtile_ctx),
-      .written       (written),
       .complete      (complete),
+      .tile_base     (tile_base),
       .out_of_range  (out_of_range),
       .release_valid (release_valid),
       .release_buffer(cur_buffer),
-      .read_enable   (issue_valid),
-      .read_buffer   (active ? cur_buffer : item_buffer),
-      .read_token    (token),
-      .read_slice    (slice),
-      .read_data     (k_data)
+      .check_buffer  (active ? cur_buffer : item_buffer),
+      .check_slice   (active ? slice : '0),
+      .slice_ready   (slice_ready)
+  );
+
+  // Queue tiles for the Q loader
+  // The queue is deep enough for every tile in flight
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(QtileDepth + 1)-1:0] qtile_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sk_fifo #(
+      .WIDTH(CTX_W),
+      .DEPTH(QtileDepth)
+  ) u_qtile_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tile_open),
+      .in_ready (qtile_in_ready),
+      .in_data  (k.tag.ctx),
+      .out_valid(qtile_valid),
+      .out_ready(qtile_pop),
+      .out_data (qtile_ctx),
+      .count    (qtile_count)
+  );
+
+  // Store token slices
+  sk_ram_1r1w #(
+      .DEPTH(2 * TILE_TOKENS * MaxSlices),
+      .WIDTH(DATA_W)
+  ) u_tile_ram (
+      .clk          (clk),
+      .write_enable (write_enable),
+      .write_address(TileAddressWidth'({write_buffer, k.tag.token, k.tag.slice[SliceWidth-1:0]})),
+      .write_data   (k.data),
+      .read_enable  (issue_valid),
+      .read_address (TileAddressWidth'({active ? cur_buffer : item_buffer, token, slice})),
+      .read_data    (k_data)
   );
 
   // Load Q slices ahead
@@ -123,31 +163,16 @@ module sk_score_array
       .shadow_take (slice_start)
   );
 
-  // Check slice readiness
-  // Slice s of a tile can be read once token 15 has written it, that is after
-  // 15 * S + s + 1 beats, or once the tile is closed.
+  // Find the last step of each loop
   logic tile_start;
   logic job_end_take;
   logic last_push_done;
   logic overwrite_ok;
-  logic candidate_buffer;
-  logic [SliceWidth-1:0] candidate_slice;
-  logic [CountWidth-1:0] candidate_floor;
-  logic slice_ready;
   logic last_token;
   logic last_slice;
   logic last_group;
 
-  function automatic logic [CountWidth-1:0] floor_of(sk_head_dim_e code);
-    return CountWidth'((TILE_TOKENS - 1) * (head_dim_elems(code) / SLICE_DIMS));
-  endfunction
-
   always_comb begin
-    candidate_buffer = active ? cur_buffer : item_buffer;
-    candidate_slice = active ? slice : '0;
-    candidate_floor = active ? slice_floor : floor_of(ctx.ctx[item_ctx].job.head_dim);
-    slice_ready = complete[candidate_buffer] ||
-        written[candidate_buffer] > candidate_floor + CountWidth'(candidate_slice);
     last_token = token == TILE_TOKEN_W'(TILE_TOKENS - 1);
     last_slice = slice == slices_m1;
     last_group = group == groups_m1;
@@ -202,18 +227,14 @@ module sk_score_array
     if (!rst_n) begin
       cur_buffer <= 1'b0;
       cur_ctx <= '0;
-      cur_base <= '0;
       slices_m1 <= '0;
       groups_m1 <= '0;
-      slice_floor <= '0;
     end else if (tile_start) begin
       cur_buffer <= item_buffer;
       cur_ctx <= item_ctx;
-      cur_base <= item_base;
       slices_m1 <= SliceWidth'(head_dim_elems(ctx.ctx[item_ctx].job.head_dim) / SLICE_DIMS - 1);
       groups_m1 <= GroupWidth'((ctx.ctx[item_ctx].job.rows + ROWS_W'(RowsPar - 1)) >> RowShift) -
           1'b1;
-      slice_floor <= floor_of(ctx.ctx[item_ctx].job.head_dim);
     end
   end
 
@@ -271,6 +292,7 @@ module sk_score_array
   end
 
   // Multiply, sum and accumulate
+  logic drain_read;
   logic [TILE_TOKEN_W-1:0] drain_token;
   logic [RowsPar*FP32_W-1:0] drain_data;
   logic sum_valid;
@@ -287,6 +309,7 @@ module sk_score_array
       .q_load     (slice_start),
       .q_shadow   (shadow_data),
       .k_data     (k_data),
+      .drain_read (drain_read),
       .drain_token(drain_token),
       .drain_data (drain_data),
       .sum_valid  (sum_valid),
@@ -316,10 +339,11 @@ module sk_score_array
       .push_tile_start   (!job_end_take && group == '0),
       .push_ctx          (job_end_take ? item_ctx : cur_ctx),
       .push_group        (group),
-      .push_base         (cur_base),
+      .push_base         (tile_base[cur_buffer]),
       .push_out_of_range (out_of_range[cur_buffer]),
       .push_query_token  (push_query_token),
       .overwrite_ok      (overwrite_ok),
+      .drain_read        (drain_read),
       .drain_token       (drain_token),
       .drain_data        (drain_data),
       .score_valid       (score.valid),

@@ -24,7 +24,8 @@ module sk_score_drain
     input  logic    [ ROWS_PAR*ROW_W-1:0] push_query_token,
     // Slice 0 may overwrite the accumulators only if the pending drain will start
     output logic                          overwrite_ok,
-    // Accumulator read
+    // Accumulator read, one cycle latency
+    output logic                          drain_read,
     output logic    [   TILE_TOKEN_W-1:0] drain_token,
     input  logic    [ROWS_PAR*FP32_W-1:0] drain_data,
     // Score beats
@@ -42,6 +43,7 @@ module sk_score_drain
   localparam int CommandCountWidth = $clog2(CommandDepth + 1);
   localparam int Credits = 2;
   localparam int CreditWidth = $clog2(Credits + 1);
+  localparam int ReadLatency = 1;
   localparam int MulLatency = 2;
   localparam int LimitWidth = TOKEN_W + 2;
 
@@ -193,22 +195,37 @@ module sk_score_drain
   logic [LimitWidth-1:0] causal_limit[ROWS_PAR];
   logic [LimitWidth-1:0] window_limit[ROWS_PAR];
 
+  logic limit_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_load <= 1'b0;
+    end else begin
+      limit_load <= start;
+    end
+  end
+
   for (genvar row = 0; row < ROWS_PAR; row++) begin : g_limit
     always_ff @(posedge clk) begin
-      causal_limit[row] <= LimitWidth'(qpos0) + LimitWidth'(current.query_token[row*ROW_W+:ROW_W]);
-      window_limit[row] <= LimitWidth'(qpos0) + LimitWidth'(current.query_token[row*ROW_W+:ROW_W]) -
-          LimitWidth'(window);
+      if (limit_load) begin
+        causal_limit[row] <= LimitWidth'(qpos0) +
+            LimitWidth'(current.query_token[row*ROW_W+:ROW_W]);
+        window_limit[row] <= LimitWidth'(qpos0) +
+            LimitWidth'(current.query_token[row*ROW_W+:ROW_W]) - LimitWidth'(window);
+      end
     end
   end
 
   // Scale the accumulators
   beat_t beat_d0;
   beat_t beat_d1;
-  beat_t beat_d2;
+  beat_t beat_out;
   logic valid_d1;
   logic valid_d2;
+  logic valid_out;
   fp32_t scaled[ROWS_PAR];
 
+  assign drain_read = token_valid;
   assign drain_token = token;
   assign beat_d0 = '{
           job_end: start && head.job_end,
@@ -222,7 +239,7 @@ module sk_score_drain
     sk_fp32_mul u_mul (
         .clk       (clk),
         .rst_n     (rst_n),
-        .in_valid  (token_valid),
+        .in_valid  (valid_d1 && !beat_d1.job_end),
         .in_a      (fp32_t'(drain_data[row*FP32_W+:FP32_W])),
         .in_b      (scale),
         .out_valid (scaled_valid[row]),
@@ -232,7 +249,7 @@ module sk_score_drain
 
   sk_delay #(
       .WIDTH ($bits(beat_t)),
-      .STAGES(1)
+      .STAGES(ReadLatency)
   ) u_beat_d1 (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -244,27 +261,46 @@ module sk_score_drain
 
   sk_delay #(
       .WIDTH ($bits(beat_t)),
-      .STAGES(MulLatency - 1)
-  ) u_beat_d2 (
+      .STAGES(MulLatency)
+  ) u_beat_out (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid_d1),
       .in_data  (beat_d1),
-      .out_valid(valid_d2),
-      .out_data (beat_d2)
+      .out_valid(valid_out),
+      .out_data (beat_out)
   );
 
   // Mask per row
+  // The masks are formed in the cycle after the read, while current still
+  // belongs to this group, and then wait for the product.
   logic [  ROWS_PAR-1:0] masked;
+  logic [  ROWS_PAR-1:0] masked_out;
   logic [LimitWidth-1:0] position;
 
   assign position = LimitWidth'({current.base, beat_d1.token});
 
   always_ff @(posedge clk) begin
-    for (int row = 0; row < ROWS_PAR; row++) begin
-      masked[row] <= current.out_of_range[beat_d1.token] ||
-          (causal && position > causal_limit[row]) ||
-          (window != '0 && $signed(position) <= $signed(window_limit[row]));
+    if (!rst_n) begin
+      valid_d2 <= 1'b0;
+    end else begin
+      valid_d2 <= valid_d1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d1) begin
+      for (int row = 0; row < ROWS_PAR; row++) begin
+        masked[row] <= current.out_of_range[beat_d1.token] ||
+            (causal && position > causal_limit[row]) ||
+            (window != '0 && $signed(position) <= $signed(window_limit[row]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d2) begin
+      masked_out <= masked;
     end
   end
 
@@ -273,22 +309,21 @@ module sk_score_drain
     if (!rst_n) begin
       score_valid <= 1'b0;
     end else begin
-      score_valid <= valid_d2;
+      score_valid <= valid_out;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_d2) begin
-      score_ctx <= beat_d2.ctx;
-      score_group <= beat_d2.group;
-      score_token <= beat_d2.token;
-      score_job_end <= beat_d2.job_end;
-      score_tile_start <= beat_d2.tile_start;
+    if (valid_out) begin
+      score_ctx <= beat_out.ctx;
+      score_group <= beat_out.group;
+      score_token <= beat_out.token;
+      score_job_end <= beat_out.job_end;
+      score_tile_start <= beat_out.tile_start;
       for (int row = 0; row < ROWS_PAR; row++) begin
-        score_data[row*FP32_W+:FP32_W] <= masked[row] ? FP32_NEG_INF : scaled[row];
+        score_data[row*FP32_W+:FP32_W] <= masked_out[row] ? FP32_NEG_INF : scaled[row];
       end
     end
   end
-
 
 endmodule

@@ -17,7 +17,8 @@ module sk_score_mac
     input  logic [         DATA_W-1:0] q_shadow   [ROWS_PAR],
     // K slice, one cycle after the issue
     input  logic [         DATA_W-1:0] k_data,
-    // Accumulator read for the drain
+    // Accumulator read for the drain, one cycle latency
+    input  logic                       drain_read,
     input  logic [   TILE_TOKEN_W-1:0] drain_token,
     output logic [ROWS_PAR*FP32_W-1:0] drain_data,
     // Pipeline taps for the checker
@@ -26,7 +27,11 @@ module sk_score_mac
 );
 
   localparam int KReadLatency = 1;
+  localparam int KCopyLatency = 1;
+  localparam int MulLatency = 1;
   localparam int TreeInputs = SLICE_DIMS;
+  localparam int SumAt = KReadLatency + KCopyLatency + MulLatency + 2 * $clog2(TreeInputs);
+  localparam int AddLatency = 2;
   localparam fp32_t NegativeZero = 32'h8000_0000;
 
   typedef struct packed {
@@ -35,51 +40,69 @@ module sk_score_mac
   } tag_t;
 
   logic [DATA_W-1:0] q_active[ROWS_PAR];
+  logic [ROWS_PAR-1:0] q_load_row;
+  logic [DATA_W-1:0] k_row[ROWS_PAR];
+  logic [ROWS_PAR-1:0] k_row_valid;
   logic tree_valid[ROWS_PAR];
   fp32_t slice_sum[ROWS_PAR];
   tag_t issue_tag;
-  tag_t sum_tag;
+  tag_t read_tag;
+  logic read_tag_valid;
   logic [TILE_TOKEN_W-1:0] write_token;
-  // The tags ride beside the arithmetic valids, which are the ones read
+  // The write tag rides beside the accumulator valids, which are the ones read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic sum_tag_valid;
   logic write_tag_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic acc_valid[ROWS_PAR];
   fp32_t acc_sum[ROWS_PAR];
-  logic k_valid;
+  logic [ROWS_PAR-1:0] k_valid;
 
-  // Hold Q for the slice
-  // The load lands with the slice's first K read, so the product stage sees the
-  // new rows exactly from the first token of the slice.
+  // Align the issue with the K read
+  // Every row keeps its own valids, and each drives the enables of one row.
   always_ff @(posedge clk) begin
-    if (q_load) begin
-      q_active <= q_shadow;
+    if (!rst_n) begin
+      k_valid <= '0;
+      k_row_valid <= '0;
+      q_load_row <= '0;
+    end else begin
+      k_valid <= {ROWS_PAR{issue_valid}};
+      k_row_valid <= k_valid;
+      q_load_row <= {ROWS_PAR{q_load}};
     end
   end
 
-  // Align the issue with the K read
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      k_valid <= 1'b0;
-    end else begin
-      k_valid <= issue_valid;
+  // Copy K and Q into each row
+  // K is registered once per row, so the RAM output drives ROWS_PAR loads
+  // instead of ROWS_PAR x 32 multipliers. The Q load follows one cycle after
+  // the take, which is safe because the loader refills the shadow no earlier
+  // than four cycles later.
+  for (genvar row = 0; row < ROWS_PAR; row++) begin : g_copy
+    always_ff @(posedge clk) begin
+      if (k_valid[row]) begin
+        k_row[row] <= k_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (q_load_row[row]) begin
+        q_active[row] <= q_shadow[row];
+      end
     end
   end
 
   assign issue_tag = '{token: issue_token, first: issue_first};
 
-  // Carry token and first-slice flag to the accumulator
+  // Carry token and first-slice flag to the accumulator read
   sk_delay #(
       .WIDTH ($bits(tag_t)),
-      .STAGES(KReadLatency + 1 + 2 * $clog2(TreeInputs))
-  ) u_sum_tag (
+      .STAGES(SumAt - 2)
+  ) u_read_tag (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (issue_valid),
       .in_data  (issue_tag),
-      .out_valid(sum_tag_valid),
-      .out_data (sum_tag)
+      .out_valid(read_tag_valid),
+      .out_data (read_tag)
   );
 
   // Multiply and sum each row's slice
@@ -94,9 +117,9 @@ module sk_score_mac
       sk_bf16_mul u_mul (
           .clk       (clk),
           .rst_n     (rst_n),
-          .in_valid  (k_valid),
+          .in_valid  (k_row_valid[row]),
           .in_a      (bf16_t'(q_active[row][lane*BF16_W+:BF16_W])),
-          .in_b      (bf16_t'(k_data[lane*BF16_W+:BF16_W])),
+          .in_b      (bf16_t'(k_row[row][lane*BF16_W+:BF16_W])),
           .out_valid (lane_valid[lane]),
           .out_result(products[lane])
       );
@@ -122,15 +145,51 @@ module sk_score_mac
       end
     end
 
-    assign drain_data[row*FP32_W+:FP32_W] = acc_store[drain_token];
+    // Read the old sum a cycle ahead of the add
+    // Each row registers its own copy of the token, and the read lands in a
+    // register, so the 16-way select stays out of the adder stage. The same
+    // token is written again no earlier than 16 cycles after this read.
+    logic acc_read_valid;
+    logic [TILE_TOKEN_W-1:0] acc_token;
+    logic acc_first;
+    fp32_t acc_old;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        acc_read_valid <= 1'b0;
+      end else begin
+        acc_read_valid <= read_tag_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_tag_valid) begin
+        acc_token <= read_tag.token;
+        acc_first <= read_tag.first;
+      end
+    end
+
+    // Start each token from -0 at slice 0
+    // Adding -0 returns the slice sum exactly, -0 included.
+    always_ff @(posedge clk) begin
+      if (acc_read_valid) begin
+        acc_old <= acc_first ? NegativeZero : acc_store[acc_token];
+      end
+    end
+
+    // Register the drain read
+    always_ff @(posedge clk) begin
+      if (drain_read) begin
+        drain_data[row*FP32_W+:FP32_W] <= acc_store[drain_token];
+      end
+    end
 
     // Accumulate the slice sums
-    // The first slice adds -0, which returns the slice sum exactly, -0 included.
     sk_fp32_add u_acc_add (
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (tree_valid[row]),
-        .in_a      (sum_tag.first ? NegativeZero : acc_store[sum_tag.token]),
+        .in_a      (acc_old),
         .in_b      (slice_sum[row]),
         .out_valid (acc_valid[row]),
         .out_result(acc_sum[row])
@@ -140,12 +199,12 @@ module sk_score_mac
   // Delay the token to the accumulator write
   sk_delay #(
       .WIDTH (TILE_TOKEN_W),
-      .STAGES(2)
+      .STAGES(2 + AddLatency)
   ) u_write_tag (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tree_valid[0]),
-      .in_data  (sum_tag.token),
+      .in_valid (read_tag_valid),
+      .in_data  (read_tag.token),
       .out_valid(write_tag_valid),
       .out_data (write_token)
   );

@@ -21,7 +21,6 @@ module sk_value_array
   localparam int SliceWidth = $clog2(MaxSlices);
   localparam int PairWidth = $clog2(SLICE_DIMS / 2);
   localparam int DimPairWidth = $clog2(MAX_HEAD_DIM / 2);
-  localparam int CountWidth = $clog2(TILE_TOKENS * MaxSlices + 1);
   localparam int GroupWidth = (MAX_ROWS / RowsPar > 1) ? $clog2(MAX_ROWS / RowsPar) : 1;
   localparam int AddressBits = $clog2(MAX_ROWS / RowsPar * MAX_HEAD_DIM / 2);
   localparam int DoneDepth = CONTEXTS;
@@ -39,14 +38,14 @@ module sk_value_array
   logic                            item_job_end;
   logic                            item_buffer;
   logic [               CTX_W-1:0] item_ctx;
-  logic [          CountWidth-1:0] written        [2];
   logic [                     1:0] complete;
-  logic [TOKEN_W-TILE_TOKEN_W-1:0] tile_base      [2];
-  logic [         TILE_TOKENS-1:0] out_of_range   [2];
+  logic [TOKEN_W-TILE_TOKEN_W-1:0] tile_base        [      2];
+  logic [         TILE_TOKENS-1:0] out_of_range     [      2];
+  logic                            slice_ready;
   logic                            release_valid;
   logic                            release_buffer;
   logic                            issue_valid;
-  logic [              DATA_W-1:0] v_data;
+  logic [              DATA_W-1:0] v_data           [RowsPar];
 
   // Hold the issue position
   logic                            active;
@@ -54,39 +53,68 @@ module sk_value_array
   logic [               CTX_W-1:0] cur_ctx;
   logic [          GroupWidth-1:0] groups_m1;
   logic [        DimPairWidth-1:0] pairs_m1;
-  logic [          CountWidth-1:0] slice_floor;
   logic [          GroupWidth-1:0] group;
   logic [        DimPairWidth-1:0] dim_pair;
   logic [         AddressBits-1:0] address;
   logic                            phase;
+  logic                            candidate_buffer;
 
-  sk_value_vbuf #(
+  assign candidate_buffer = active ? cur_buffer : item_buffer;
+
+  // Track the V tile fill
+  // V tiles need no room beyond the buffer, which the Q loader needs for K
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tile_open;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic write_enable;
+  logic write_buffer;
+
+  sk_tile_fill #(
       .MAX_HEAD_DIM(MAX_HEAD_DIM)
-  ) u_vbuf (
+  ) u_fill (
       .clk           (clk),
       .rst_n         (rst_n),
       .ctx_state     (ctx.ctx),
       .elem_valid    (v.valid),
       .elem_ready    (v.ready),
-      .elem_data     (v.data),
       .elem_tag      (v.tag),
       .elem_job_end  (v.job_end),
+      .open_ready    (1'b1),
+      .tile_open     (tile_open),
+      .write_enable  (write_enable),
+      .write_buffer  (write_buffer),
       .item_valid    (item_valid),
       .item_pop      (item_pop),
       .item_job_end  (item_job_end),
       .item_buffer   (item_buffer),
       .item_ctx      (item_ctx),
-      .written       (written),
       .complete      (complete),
       .tile_base     (tile_base),
       .out_of_range  (out_of_range),
       .release_valid (release_valid),
       .release_buffer(release_buffer),
-      .read_enable   (issue_valid),
-      .read_buffer   (active ? cur_buffer : item_buffer),
-      .read_slice    (SliceWidth'(dim_pair >> PairWidth)),
-      .read_pair     (PairWidth'(dim_pair)),
-      .read_data     (v_data)
+      .check_buffer  (candidate_buffer),
+      .check_slice   (active ? SliceWidth'(dim_pair >> PairWidth) : '0),
+      .slice_ready   (slice_ready)
+  );
+
+  // Store and transpose the V tiles
+  sk_value_vbuf #(
+      .MAX_HEAD_DIM(MAX_HEAD_DIM),
+      .COPIES      (RowsPar)
+  ) u_vbuf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_enable(write_enable),
+      .write_buffer(write_buffer),
+      .write_token (v.tag.token),
+      .write_slice (v.tag.slice[SliceWidth-1:0]),
+      .write_data  (v.data),
+      .read_enable (issue_valid),
+      .read_buffer (candidate_buffer),
+      .read_slice  (SliceWidth'(dim_pair >> PairWidth)),
+      .read_pair   (PairWidth'(dim_pair)),
+      .read_data   (v_data)
   );
 
   // Collect P rows
@@ -126,32 +154,19 @@ module sk_value_array
       .active_o_zero     (active_o_zero)
   );
 
-  // Check slice readiness as in the score array
-  logic                  tile_start;
-  logic                  end_issue;
-  logic                  group_ready;
-  logic                  candidate_buffer;
-  logic [SliceWidth-1:0] candidate_slice;
-  logic [CountWidth-1:0] candidate_floor;
-  logic                  slice_ready;
-  logic                  slice_start;
-  logic                  group_start;
-  logic                  phase_ok;
-  logic                  last_pair;
-  logic                  last_group;
-  logic                  drop_rows;
-  logic                  drop_tile;
-
-  function automatic logic [CountWidth-1:0] floor_of(sk_head_dim_e code);
-    return CountWidth'((TILE_TOKENS - 1) * (head_dim_elems(code) / SLICE_DIMS));
-  endfunction
+  // Check group readiness
+  logic tile_start;
+  logic end_issue;
+  logic group_ready;
+  logic slice_start;
+  logic group_start;
+  logic phase_ok;
+  logic last_pair;
+  logic last_group;
+  logic drop_rows;
+  logic drop_tile;
 
   always_comb begin
-    candidate_buffer = active ? cur_buffer : item_buffer;
-    candidate_slice = active ? SliceWidth'(dim_pair >> PairWidth) : '0;
-    candidate_floor = active ? slice_floor : floor_of(ctx.ctx[item_ctx].job.head_dim);
-    slice_ready = complete[candidate_buffer] ||
-        written[candidate_buffer] > candidate_floor + CountWidth'(candidate_slice);
     group_ready = shadow_full && !shadow_job_end;
     phase_ok = phase == (active ? dim_pair[0] : 1'b0);
     last_pair = dim_pair == pairs_m1;
@@ -221,14 +236,12 @@ module sk_value_array
       cur_ctx <= '0;
       groups_m1 <= '0;
       pairs_m1 <= '0;
-      slice_floor <= '0;
     end else if (tile_start) begin
       cur_buffer <= item_buffer;
       cur_ctx <= item_ctx;
       groups_m1 <= GroupWidth'((ctx.ctx[item_ctx].job.rows + ROWS_W'(RowsPar - 1)) >> RowShift) -
           1'b1;
       pairs_m1 <= DimPairWidth'(head_dim_elems(ctx.ctx[item_ctx].job.head_dim) / 2 - 1);
-      slice_floor <= floor_of(ctx.ctx[item_ctx].job.head_dim);
     end
   end
 

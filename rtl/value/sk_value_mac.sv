@@ -17,8 +17,8 @@ module sk_value_mac
     input  logic                                   issue_end,
     input  logic [                      CTX_W-1:0] issue_ctx,
     input  logic [               ADDRESS_BITS-1:0] issue_address,
-    // V pair of all tokens, two cycles after the issue
-    input  logic [                     DATA_W-1:0] v_data,
+    // V pair of all tokens, two cycles after the issue, one copy per row
+    input  logic [                     DATA_W-1:0] v_data       [ROWS_PAR],
     // P group, valid from the issue's product stage
     input  logic [ROWS_PAR*TILE_TOKENS*FP32_W-1:0] active_p,
     input  logic [            ROWS_PAR*FP32_W-1:0] active_alpha,
@@ -83,9 +83,13 @@ module sk_value_mac
   end
 
   always_ff @(posedge clk) begin
-    stage_tag[1] <= issue_tag;
+    if (issue_valid) begin
+      stage_tag[1] <= issue_tag;
+    end
     for (int stage = 2; stage < WriteAt; stage++) begin
-      stage_tag[stage] <= stage_tag[stage-1];
+      if (stage_valid[stage-1]) begin
+        stage_tag[stage] <= stage_tag[stage-1];
+      end
     end
   end
 
@@ -117,7 +121,7 @@ module sk_value_mac
 
         assign p_value = fp32_t'(active_p[(row*TILE_TOKENS+token)*FP32_W+:FP32_W]);
         assign v_value = active_masked[row*TILE_TOKENS+token] ? '0 :
-            bf16_t'(v_data[(token*2+dim)*BF16_W+:BF16_W]);
+            bf16_t'(v_data[row][(token*2+dim)*BF16_W+:BF16_W]);
 
         sk_bf16_mul #(
             .A_WIDTH(FP32_W)

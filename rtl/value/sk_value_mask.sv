@@ -30,17 +30,25 @@ module sk_value_mask
 
   // Token t is masked when t > qpos0 + u - 16 * base (causal) or when
   // t <= qpos0 + u - W - 16 * base (window)
-  for (genvar row = 0; row < ROWS_PAR; row++) begin : g_limit
-    logic signed [LimitWidth-1:0] own;
+  // The job fields cross from another unit, so they enter the last adder and
+  // the window limit takes qpos0 - W as one term.
+  logic signed [ LimitWidth-1:0] causal_base;
+  logic signed [ LimitWidth-1:0] window_base;
 
-    assign own = LimitWidth'(ctx_state[start_ctx].job.qpos0) +
-        LimitWidth'(query_token[row*ROW_W+:ROW_W]) -
+  assign causal_base = LimitWidth'(ctx_state[start_ctx].job.qpos0);
+  assign window_base = LimitWidth'(ctx_state[start_ctx].job.qpos0) -
+      LimitWidth'(ctx_state[start_ctx].job.window);
+
+  for (genvar row = 0; row < ROWS_PAR; row++) begin : g_limit
+    logic signed [LimitWidth-1:0] row_offset;
+
+    assign row_offset = LimitWidth'(query_token[row*ROW_W+:ROW_W]) -
         LimitWidth'({tile_base, TILE_TOKEN_W'(0)});
 
     always_ff @(posedge clk) begin
       if (start) begin
-        causal_limit[row] <= own;
-        window_limit[row] <= own - LimitWidth'(ctx_state[start_ctx].job.window);
+        causal_limit[row] <= row_offset + causal_base;
+        window_limit[row] <= row_offset + window_base;
       end
     end
   end
