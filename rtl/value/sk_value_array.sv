@@ -250,6 +250,7 @@ module sk_value_array
       .ROWS_PAR(RowsPar)
   ) u_mask (
       .clk         (clk),
+      .rst_n       (rst_n),
       .ctx_state   (ctx.ctx),
       .start       (group_start),
       .start_ctx   (active ? cur_ctx : item_ctx),

@@ -7,6 +7,7 @@ module sk_value_mask
     localparam int BaseWidth = TOKEN_W - TILE_TOKEN_W
 ) (
     input  logic                               clk,
+    input  logic                               rst_n,
     input  sk_ctx_t                            ctx_state   [CONTEXTS],
     // Group start and its tile
     input  logic                               start,
@@ -54,7 +55,14 @@ module sk_value_mask
   end
 
   always_ff @(posedge clk) begin
-    loaded <= start;
+    if (!rst_n) begin
+      loaded <= 1'b0;
+    end else begin
+      loaded <= start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (start) begin
       causal <= ctx_state[start_ctx].job.causal;
       windowed <= ctx_state[start_ctx].job.window != '0;
