@@ -199,14 +199,15 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis on ASAP7 at 360 MHz, one run per unit, then the whole top
-SYNTH_UNITS := sk_regs sk_queue_mgr sk_bt_walker sk_kv_fetch sk_page_decoder sk_comp_decoder \
-	sk_qo_store sk_score_array sk_softmax sk_value_array sk_finalize sk_append_copy \
-	sk_fp32_add sk_fp32_mul sk_fp32_max sk_fp32_add_tree sk_bf16_mul \
-	sk_bf16_round sk_exp2 sk_log2 sk_recip sk_fp8_to_bf16 sk_fp8_quant
-SYNTH_JOBS ?= 3
-SYNTH_TOP_PARAMS ?= LANES=128
+# Small designs first, so that a run cut short still covers most of the table
+SYNTH_UNITS := sk_fp32_add sk_fp32_mul sk_fp32_max sk_bf16_mul sk_bf16_round sk_exp2 \
+	sk_log2 sk_recip sk_fp8_to_bf16 sk_fp8_quant sk_fp32_add_tree \
+	sk_regs sk_queue_mgr sk_finalize sk_bt_walker sk_softmax sk_comp_decoder sk_page_decoder \
+	sk_append_copy sk_qo_store sk_kv_fetch sk_score_array sk_value_array
+SYNTH_JOBS ?= 2
+SYNTH_TOP_PARAMS ?= LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16
 
-.PHONY: synth synth-units
+.PHONY: synth synth-units layout
 
 synth-units:
 	@mkdir -p $(BUILD)/synth
@@ -230,3 +231,10 @@ synth-units:
 synth:
 	@mkdir -p $(BUILD)/synth
 	syn/run.sh sk_top $(SYNTH_TOP_PARAMS) | tee $(BUILD)/synth/top.txt
+
+# Layout of the reduced top with the stock flow, outside the per-landing checks
+LAYOUT_PARAMS ?= LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16
+
+layout:
+	@mkdir -p $(BUILD)/layout
+	syn/layout.sh sk_top $(LAYOUT_PARAMS) | tee $(BUILD)/layout/top.txt

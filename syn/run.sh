@@ -43,6 +43,7 @@ fi
 
 rm -rf "$work"
 mkdir -p "$work"
+commit=$(git -C "$root" describe --always --dirty --abbrev=7)
 log=$work/run.log
 started=$(date +%s)
 echo "synth: $name, top $top, in ${work#"$root"/}"
@@ -83,17 +84,21 @@ if ! (cd "$work" && make "${flow_args[@]}" synth) >"$log" 2>&1; then
 fi
 synth_seconds=$(($(date +%s) - started))
 
-# Time the netlist at the slow corner
+# Time the netlist, setup at the slow corner and hold at the fast one
 results=$work/results/asap7/$top/base
 reports=$work/reports/asap7/$top/base
-libs=$(cd "$work" && make --no-print-directory "${flow_args[@]}" print-LIB_FILES | sed -n "s/^LIB_FILES: //p")
-memory_limit=$(cd "$work" && make --no-print-directory "${flow_args[@]}" print-SYNTH_MEMORY_MAX_BITS |
-  sed -n "s/^SYNTH_MEMORY_MAX_BITS: //p")
-if [ -z "$libs" ]; then
-  echo "synth: $name, the flow gave no Liberty files" >&2
+flow_variable() {
+  (cd "$work" && make --no-print-directory "${flow_args[@]}" "print-$1") | sed -n "s/^$1: //p"
+}
+wc_libs=$(flow_variable WC_LIB_FILES)
+bc_libs=$(flow_variable BC_LIB_FILES)
+memory_limit=$(flow_variable SYNTH_MEMORY_MAX_BITS)
+if [ -z "$wc_libs" ] || [ -z "$bc_libs" ]; then
+  echo "synth: $name, the flow gave no Liberty files for WC and BC" >&2
   exit 1
 fi
-if ! SK_TOP="$top" SK_NETLIST="$results/1_2_yosys.v" SK_LIBS="$libs" \
+echo "synth: $name synthesized in ${synth_seconds} s, timing it"
+if ! SK_TOP="$top" SK_NETLIST="$results/1_2_yosys.v" SK_WC_LIBS="$wc_libs" SK_BC_LIBS="$bc_libs" \
   SK_SDC="$root/syn/constraint.sdc" SK_REPORTS="$work" \
   sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$work/sta.log" 2>&1; then
   echo "synth: $name failed in STA, see ${work#"$root"/}/sta.log" >&2
@@ -102,7 +107,7 @@ if ! SK_TOP="$top" SK_NETLIST="$results/1_2_yosys.v" SK_LIBS="$libs" \
 fi
 
 # Record the figures for the table
-python3 "$root/syn/summary.py" record --name "$name" --stat "$reports/synth_stat.txt" \
+python3 "$root/syn/summary.py" record --name "$name" --commit "$commit" --stat "$reports/synth_stat.txt" \
   --timing "$work/timing.txt" --synth-seconds "$synth_seconds" \
   --total-seconds $(($(date +%s) - started)) --started "$started" --memory-limit "$memory_limit" \
   --design-json "$results/mem.json" --hashes "$work/sources.sha256" >"$work/summary.json"

@@ -24,14 +24,45 @@ def read_stat(path):
 
 
 def read_timing(path):
-    figures = {}
+    # Every line of the STA figures must parse, and every figure must be there
+    figures = {"macros": {}, "paths": []}
+    patterns = {
+        "slack": r"slack (-?[\d.]+)",
+        "tns": r"tns (-?[\d.]+)",
+        "hold_slack": r"hold_slack (-?[\d.]+)",
+        "leaves": r"leaves (\d+)",
+        "flops": r"flops (\d+)",
+    }
     with open(path, encoding="utf-8") as handle:
-        for line in handle:
-            key, _, value = line.rstrip("\n").partition(" ")
-            figures[key] = value
-    for key in ("slack", "tns", "hold_slack", "start", "end", "levels"):
-        if key not in figures:
-            sys.exit(f"summary: {path} has no {key}")
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            macro = re.fullmatch(r"macro (\S+) (\d+)", line)
+            setup_path = re.fullmatch(r"path (-?[\d.]+) (\d+) (\S+) (\S+)", line)
+            if macro:
+                figures["macros"][macro.group(1)] = int(macro.group(2))
+                continue
+            if setup_path:
+                figures["paths"].append(
+                    {
+                        "slack": float(setup_path.group(1)),
+                        "levels": int(setup_path.group(2)),
+                        "start": setup_path.group(3),
+                        "end": setup_path.group(4),
+                    }
+                )
+                continue
+            for key, pattern in patterns.items():
+                match = re.fullmatch(pattern, line)
+                if match:
+                    figures[key] = match.group(1)
+                    break
+            else:
+                sys.exit(f"summary: {path} line {number} does not parse: {line}")
+    missing = [key for key in patterns if key not in figures]
+    if missing:
+        sys.exit(f"summary: {path} has no {', '.join(missing)}")
+    if not figures["paths"]:
+        sys.exit(f"summary: {path} has no setup path")
     return figures
 
 
@@ -78,7 +109,7 @@ def read_used_sources(design_json, hashes_path):
 
 
 def record(arguments):
-    cells, area = read_stat(arguments.stat)
+    _, area = read_stat(arguments.stat)
     timing = read_timing(arguments.timing)
     sources = {}
     if arguments.design_json and arguments.hashes:
@@ -87,14 +118,15 @@ def record(arguments):
         json.dumps(
             {
                 "name": arguments.name,
-                "cells": cells,
+                "commit": arguments.commit,
+                "cells": int(timing["leaves"]),
                 "area": area,
+                "flops": int(timing["flops"]),
+                "macros": timing["macros"],
                 "slack": float(timing["slack"]),
                 "tns": float(timing["tns"]),
                 "hold_slack": float(timing["hold_slack"]),
-                "start": timing["start"],
-                "end": timing["end"],
-                "levels": int(timing["levels"]),
+                "paths": timing["paths"],
                 "synth_seconds": arguments.synth_seconds,
                 "total_seconds": arguments.total_seconds,
                 "started": arguments.started,
@@ -106,23 +138,32 @@ def record(arguments):
     )
 
 
+def macro_text(row):
+    if not row["macros"]:
+        return "none"
+    return " ".join(f"{count}x{name.split('_', 1)[1]}" for name, count in sorted(row["macros"].items()))
+
+
 def table(arguments):
     rows = []
     for path in arguments.summaries:
         with open(path, encoding="utf-8") as handle:
             rows.append(json.load(handle))
 
-    header = ("design", "cells", "area um2", "WNS ps", "TNS ps", "levels", "time s")
+    header = ("design", "commit", "cells", "area um2", "flops", "macros", "WNS WC ps", "TNS ps", "hold BC ps", "time s")
     lines = []
     for row in rows:
         lines.append(
             (
                 row["name"],
+                row["commit"],
                 str(row["cells"]),
                 f"{row['area']:.1f}",
+                str(row["flops"]),
+                macro_text(row),
                 f"{row['slack']:.1f}",
                 f"{row['tns']:.1f}",
-                str(row["levels"]),
+                f"{row['hold_slack']:.1f}",
                 str(row["total_seconds"]),
             )
         )
@@ -131,11 +172,13 @@ def table(arguments):
     for line in lines:
         print("  ".join(text.ljust(width) for text, width in zip(line, widths)))
 
-    # List the worst path of every design
+    # List the three worst setup paths of every design
     print()
     for row in rows:
-        state = "met" if row["slack"] >= 0 else "FAILS"
-        print(f"{row['name']}: {state}, worst path {row['start']} -> {row['end']}")
+        state = "met" if row["slack"] >= 0 and row["hold_slack"] >= 0 else "FAILS"
+        print(f"{row['name']}: {state}")
+        for path in row["paths"]:
+            print(f"  {path['slack']:8.1f} ps  {path['levels']:3d} levels  {path['start']} -> {path['end']}")
 
     # Name the runs that needed a larger flop array than the flow allows
     waived = [row for row in rows if row.get("memory_limit", 4096) > 4096]
@@ -144,9 +187,51 @@ def table(arguments):
     for row in waived:
         print(f"{row['name']}: flop array limit raised to {row['memory_limit']} bits")
 
-    failing = [row["name"] for row in rows if row["slack"] < 0]
+    failing = [row["name"] for row in rows if row["slack"] < 0 or row["hold_slack"] < 0]
     print()
     print(f"{len(rows) - len(failing)} met, {len(failing)} failing at 2780 ps")
+
+
+def rst(arguments):
+    # Print the table and the failing paths as reStructuredText for the synthesis document
+    rows = []
+    for path in arguments.summaries:
+        with open(path, encoding="utf-8") as handle:
+            rows.append(json.load(handle))
+    header = ("Design", "Commit", "Cells", "Area um2", "Flops", "Macros", "WNS WC ps", "Hold BC ps", "Levels")
+    print(".. list-table::")
+    print("   :header-rows: 1")
+    print()
+    for index, line in enumerate([header] + [
+        (
+            f"``{row['name']}``",
+            row["commit"],
+            str(row["cells"]),
+            f"{row['area']:.1f}",
+            str(row["flops"]),
+            macro_text(row),
+            f"{row['slack']:.1f}",
+            f"{row['hold_slack']:.1f}",
+            str(row["paths"][0]["levels"]),
+        )
+        for row in rows
+    ]):
+        for position, text in enumerate(line):
+            print(f"   {'* -' if position == 0 else '  -'} {text}")
+    print()
+    for row in rows:
+        failing = [path for path in row["paths"] if path["slack"] < 0]
+        if not failing and row["hold_slack"] >= 0:
+            continue
+        print(f"``{row['name']}`` at {row['commit']}:")
+        print()
+        for path in failing:
+            print(
+                f"* {path['slack']:.1f} ps, {path['levels']} levels, ``{path['start']}`` to ``{path['end']}``"
+            )
+        if row["hold_slack"] < 0:
+            print(f"* hold {row['hold_slack']:.1f} ps at BC")
+        print()
 
 
 def changed_sources(row):
@@ -171,6 +256,9 @@ def stale(arguments):
         if not row.get("sources"):
             print(f"{row['name']}: no source fingerprints")
             out_of_date += 1
+        elif "paths" not in row or "commit" not in row:
+            print(f"{row['name']}: recorded in an older format")
+            out_of_date += 1
         elif changed:
             names = ", ".join(os.path.basename(source) for source in changed)
             print(f"{row['name']}: changed {names}")
@@ -187,6 +275,7 @@ def main():
 
     record_parser = commands.add_parser("record")
     record_parser.add_argument("--name", required=True)
+    record_parser.add_argument("--commit", required=True)
     record_parser.add_argument("--stat", required=True)
     record_parser.add_argument("--timing", required=True)
     record_parser.add_argument("--synth-seconds", type=int, required=True)
@@ -199,6 +288,9 @@ def main():
     table_parser = commands.add_parser("table")
     table_parser.add_argument("summaries", nargs="+")
 
+    rst_parser = commands.add_parser("rst")
+    rst_parser.add_argument("summaries", nargs="+")
+
     stale_parser = commands.add_parser("stale")
     stale_parser.add_argument("summaries", nargs="+")
 
@@ -207,6 +299,8 @@ def main():
         record(arguments)
     elif arguments.command == "table":
         table(arguments)
+    elif arguments.command == "rst":
+        rst(arguments)
     else:
         sys.exit(stale(arguments))
 
