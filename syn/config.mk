@@ -38,10 +38,9 @@ SK_HIERARCHICAL = sk_syn_score_array sk_syn_value_array sk_top
 export SYNTH_HIERARCHICAL ?= $(if $(filter $(SK_DESIGN),$(SK_HIERARCHICAL)),1,0)
 
 # Refuse flop arrays over 4096 bits
-# Larger arrays must go through the RAM wrappers to a macro. The page
-# decoder's word FIFO (8 x 543 bits of flops) breaks that rule. The limit is
-# raised to its size for the designs that contain it, so that their timing
-# can be measured until the FIFO is split, and the table marks those runs.
+# Larger arrays must go through the RAM wrappers to a macro. A design listed
+# here may hold up to 4344 bits of flops in one array. The list is empty since
+# the page decoder's word FIFO was split.
 SK_MEMORY_WAIVED =
 export SYNTH_MEMORY_MAX_BITS ?= $(if $(filter $(SK_DESIGN),$(SK_MEMORY_WAIVED)),4344,4096)
 
@@ -68,3 +67,7 @@ export ADDER_MAP_FILE ?=
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Report each corner on its own after global and detailed routing
+export POST_GLOBAL_ROUTE_TCL = $(SK_SYN_DIR)/corners.tcl
+export POST_FINAL_REPORT_TCL = $(SK_SYN_DIR)/corners.tcl

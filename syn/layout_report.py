@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+"""Print the sign-off figures of one layout run of the stock flow."""
+
+import argparse
+import json
+import os
+import re
+import sys
+
+# Metrics of each stage, as the flow names them
+STAGES = {
+    "finish": ("6_report.json", "finish", "corners_finish.txt"),
+    "grt": ("5_1_grt.json", "globalroute", "corners_grt.txt"),
+}
+FIGURES = (
+    ("area", "design__instance__area", "um2"),
+    ("utilization", "design__instance__utilization", ""),
+    ("macros", "design__instance__count__macros", ""),
+    ("power", "power__total", "W"),
+)
+
+
+def fail(message):
+    sys.exit(f"layout_report: {message}")
+
+
+def read_json(path):
+    if not os.path.isfile(path):
+        fail(f"{path} is missing")
+    with open(path, encoding="utf-8") as handle:
+        return json.load(handle)
+
+
+def read_corners(path):
+    # Every line is CORNER CHECK SLACK
+    if not os.path.isfile(path):
+        fail(f"{path} is missing")
+    slacks = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            match = re.fullmatch(r"(WC|BC) (setup|hold) (-?[\d.]+)", line.strip())
+            if not match:
+                fail(f"{path} line {number} does not parse: {line.strip()}")
+            slacks[(match.group(1), match.group(2))] = float(match.group(3))
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                fail(f"{path} has no {check} slack at {corner}")
+    return slacks
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", help="WORK_HOME of the run")
+    parser.add_argument("--top", required=True, help="top module of the run")
+    parser.add_argument("--stage", choices=sorted(STAGES), default="finish")
+    arguments = parser.parse_args()
+
+    logs = os.path.join(arguments.work, "logs/asap7", arguments.top, "base")
+    reports = os.path.join(arguments.work, "reports/asap7", arguments.top, "base")
+    metrics_file, prefix, corners_file = STAGES[arguments.stage]
+    print(f"layout_report: reading the {arguments.stage} stage of {arguments.top}")
+
+    # Take slack per corner from the flow's hook report
+    slacks = read_corners(os.path.join(reports, corners_file))
+    for corner in ("WC", "BC"):
+        print(f"{corner} setup slack  {slacks[(corner, 'setup')]:10.1f} ps")
+        print(f"{corner} hold slack   {slacks[(corner, 'hold')]:10.1f} ps")
+
+    # Take area, utilization, macros and power from the stage metrics
+    metrics = read_json(os.path.join(logs, metrics_file))
+    for label, key, unit in FIGURES:
+        name = f"{prefix}__{key}"
+        if name not in metrics:
+            fail(f"{metrics_file} has no {name}")
+        value = metrics[name]
+        if not isinstance(value, (int, float)):
+            fail(f"{metrics_file} gives {name} as {value!r}")
+        print(f"{label:<18}{value:12.6g} {unit}".rstrip())
+
+    # Take the router's DRC count after detailed routing
+    if arguments.stage == "grt":
+        print("router DRC         not run, the layout stopped at global routing")
+        fail("the layout is not routed, so it is not signed off")
+    route = read_json(os.path.join(logs, "5_2_route.json"))
+    name = "detailedroute__route__drc_errors"
+    if not isinstance(route.get(name), int):
+        fail(f"5_2_route.json has no {name}")
+    print(f"router DRC        {route[name]:12d}")
+
+    # Fail on any negative slack or DRC violation
+    problems = [f"{check} at {corner}" for (corner, check), slack in slacks.items() if slack < 0]
+    if route[name]:
+        problems.append("router DRC violations")
+    if problems:
+        fail("fails " + ", ".join(problems))
+    print("layout_report: every check met")
+
+
+if __name__ == "__main__":
+    main()
