@@ -612,6 +612,8 @@ Every RAM is an ``sk_ram_sp`` (single port) or ``sk_ram_1r1w`` (one read and one
 
 The FIFOs with a RAM behind them (``sk_fifo_ram``, used for the three read buffers and the copy write buffer) keep three output registers to cover the RAM latency without using ``out_ready`` to start a read. The other queues of the design are ``sk_fifo`` flop FIFOs, and the job, context and cache state (m and l, the walker's valid bits and sequence tags, the finalize factors) are flops. In the smallest build (``LANES`` = 64, ``MAX_HEAD_DIM`` = 64, ``MAX_BURSTS`` = 1, ``BTC_ENTRIES`` = 16) the walker ways, the tile maxima and the V banks become flops, and the other shapes change with the depths.
 
+.. include:: ram_inventory.rst
+
 Timing
 ------
 
