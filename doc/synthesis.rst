@@ -243,7 +243,7 @@ Only one layout was run, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on t
 Results
 -------
 
-The table gives every unit and arithmetic cell at the default parameters and the whole top at the size given above. Cells are leaf cells including macros, area is the standard-cell and macro area reported by Yosys, and flops count every flip-flop and latch cell. WNS is the worst setup slack at WC and hold the worst hold slack at BC, both in picoseconds. Paths that start at ``rst_n`` are not counted, see Constraints. Each row names the commit that it was run on, as recorded by ``syn/run.sh``.
+The table gives the units and arithmetic cells that were synthesized, at the default parameters. It has no ``sk_top`` row, see Top-level size. Cells are leaf cells including macros, area is the standard-cell and macro area reported by Yosys, and flops count every flip-flop and latch cell. WNS is the worst setup slack at WC and hold the worst hold slack at BC, both in picoseconds. Paths that start at ``rst_n`` are not counted, see Constraints. Each row names the commit that it was run on, as recorded by ``syn/run.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -302,6 +302,51 @@ The table gives every unit and arithmetic cell at the default parameters and the
      - 1935.4
      - 26.9
      - 6
+   * - ``sk_exp2``
+     - a63d30f
+     - 5998
+     - 728.0
+     - 326
+     - none
+     - 993.8
+     - 26.9
+     - 28
+   * - ``sk_log2``
+     - 81445cb
+     - 6379
+     - 773.0
+     - 356
+     - none
+     - 985.6
+     - 25.0
+     - 28
+   * - ``sk_recip``
+     - 81445cb-dirty
+     - 6714
+     - 836.0
+     - 373
+     - none
+     - 1580.6
+     - 26.9
+     - 24
+   * - ``sk_fp8_to_bf16``
+     - 81445cb-dirty
+     - 34
+     - 3.1
+     - 0
+     - none
+     - 1425.1
+     - 18.9
+     - 4
+   * - ``sk_fp8_quant``
+     - 3ff1482
+     - 2081
+     - 236.8
+     - 56
+     - none
+     - 1248.5
+     - 26.9
+     - 21
    * - ``sk_regs``
      - a7fde19
      - 22700
@@ -321,9 +366,9 @@ The table gives every unit and arithmetic cell at the default parameters and the
      - 13.7
      - 25
 
-The rows were made with ``make synth-units`` and ``syn/run.sh``. The commits they name (a7fde19, 9ce0a6d and 134fbae) hold the same RTL for these designs as 4f47c31 on main, as every fingerprinted RTL file of the five arithmetic cells and ``sk_regs`` still matches. ``syn/config.mk`` has changed since, by the layout hooks and by the end of the page decoder's memory waiver, which change nothing for these designs, but the runs count as out of date and a new ``make synth-units`` repeats them. The ``sk_queue_mgr`` row was made before ``sk_fp32_mul`` and ``sk_arith_valid_pipe`` changed on main, and it is out of date as well.
+The rows were made with ``make synth-units`` and ``syn/run.sh``. Commits 3ff1482 and 81445cb are on main. The other commits named in the table (a7fde19, 9ce0a6d, 134fbae and a63d30f) held the same RTL for these designs as 3ff1482, because every fingerprinted RTL file of those runs still matches. A name ending in ``-dirty`` means that the working tree held uncommitted changes, which for ``sk_recip`` and ``sk_fp8_to_bf16`` were documentation only and for ``sk_queue_mgr`` the order of ``SYNTH_UNITS`` in the Makefile. ``syn/config.mk`` has changed since the earlier runs, by the layout hooks and by the end of the page decoder's memory waiver, which change nothing for these designs. The runs still count as out of date, and a new ``make synth-units`` repeats them. The ``sk_queue_mgr`` row was made before ``sk_fp32_mul`` and ``sk_arith_valid_pipe`` changed on main, so it is out of date in its RTL as well.
 
-These designs were not run, because the shared machine (load above 35 on 8 cores) gave each synthesis about a fifth of a core and the runs were started in order of size: ``sk_exp2``, ``sk_log2``, ``sk_recip``, ``sk_fp8_to_bf16``, ``sk_fp8_quant``, ``sk_fp32_add_tree``, ``sk_finalize``, ``sk_bt_walker``, ``sk_softmax``, ``sk_comp_decoder``, ``sk_page_decoder``, ``sk_append_copy``, ``sk_qo_store``, ``sk_kv_fetch``, ``sk_score_array`` and ``sk_value_array``.
+These designs have no row, because the shared machine (load above 35 on 8 cores) gave each synthesis about a fifth of a core and the runs were started in order of size: ``sk_fp32_add_tree``, ``sk_finalize``, ``sk_bt_walker``, ``sk_softmax``, ``sk_comp_decoder``, ``sk_page_decoder``, ``sk_append_copy``, ``sk_qo_store``, ``sk_kv_fetch``, ``sk_score_array`` and ``sk_value_array``.
 
 Failing paths
 -------------
@@ -333,12 +378,12 @@ Every design in the table meets setup at WC and hold at BC, so no failing path i
 Failing checks
 --------------
 
-The flow refuses every flop array over 4096 bits, because such arrays must go through ``sk_ram_sp`` or ``sk_ram_1r1w`` to a macro. The page decoder's word FIFO (8 x 543 bits) broke this rule, and the runs marked in the table were made with the limit raised to 4344 bits for ``sk_page_decoder`` and ``sk_top``. The FIFO is now split into a data FIFO and a plane-field FIFO, so ``syn/config.mk`` no longer raises the limit for any design.
+The flow refuses every flop array over 4096 bits, because such arrays must go through ``sk_ram_sp`` or ``sk_ram_1r1w`` to a macro. The page decoder's word FIFO (8 x 543 bits) broke this rule, and earlier runs raised the limit to 4344 bits for ``sk_page_decoder`` and ``sk_top``. Neither is in the table. The FIFO is now split into a data FIFO and a plane-field FIFO, so ``syn/config.mk`` no longer raises the limit for any design.
 
 Known issues
 ------------
 
 * ``sk_top`` has not been synthesized or laid out at any size, because the smallest build did not finish synthesis on the shared machine.
-* Sixteen units and cells have no synthesis row, see Results.
+* Eleven units and cells have no synthesis row, see Results.
 * No layout has finished detailed routing, so no router DRC count and no signed-off slack exist yet.
 * The RAM wrappers put 384 macros (288 fakeregfile 32x46) into the default build and 248 into the smallest one, which makes the floorplan of the top hard. Choosing the shape by placed area with a per-macro charge would cut these to 178 and 130 macros.
