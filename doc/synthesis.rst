@@ -212,7 +212,7 @@ After the flow, ``syn/layout_report.py`` prints the worst setup and hold slack a
 
 Layout memory grows with the cell count, about 18 GB for 60,000 cells. Watch the run, and keep other builds small while it runs.
 
-Only one layout was run, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on the ``sk_fp32_add`` of commit 8ecc076 (before the arithmetic cells were reworked), to check the flow and the report script on a small design. The per-corner hook was added while it ran and was checked by running ``syn/corners.tcl`` on its global-routing database. It passed floorplan, placement, clock tree synthesis and global routing. Detailed routing went from 600 violations to 3 in five iterations over about 100 minutes and had not finished when this table was written. ``syn/layout_report.py --stage grt`` gave these global-routing figures:
+Only one layout was run, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on the ``sk_fp32_add`` of commit 8ecc076 (before the arithmetic cells were reworked), to check the flow and the report script on a small design. The scripts were committed while it ran, and its final report stage already used the per-corner hook. It ran to the end of the flow. Detailed routing took 2 hours 15 minutes of wall-clock time at a fifth of a core, with a peak of 3.5 GB, and went from 600 violations to none. ``syn/layout_report.py`` gave these figures, and every check was met:
 
 .. list-table::
    :header-rows: 1
@@ -220,13 +220,13 @@ Only one layout was run, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on t
    * - Figure
      - Value
    * - WC setup slack
-     - 549.2 ps
+     - 593.1 ps
    * - WC hold slack
-     - 2.2 ps
+     - 6.5 ps
    * - BC setup slack
-     - 1405.1 ps
+     - 1475.0 ps
    * - BC hold slack
-     - 7.5 ps
+     - 9.8 ps
    * - instance area
      - 260.2 um2
    * - utilization
@@ -234,9 +234,9 @@ Only one layout was run, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on t
    * - macros
      - 0
    * - total power
-     - 0.47 mW
+     - 0.44 mW
    * - router DRC
-     - not run
+     - 0
 
 ``sk_top`` was not laid out at any size, because its synthesis did not finish (see Top-level size), and no unit was laid out either. ``make layout`` has therefore not been run.
 
@@ -385,5 +385,5 @@ Known issues
 
 * ``sk_top`` has not been synthesized or laid out at any size, because the smallest build did not finish synthesis on the shared machine.
 * Eleven units and cells have no synthesis row, see Results.
-* No layout has finished detailed routing, so no router DRC count and no signed-off slack exist yet.
+* Only ``sk_fp32_add`` has been laid out. No unit and no build of ``sk_top`` has a layout.
 * The RAM wrappers put 384 macros (288 fakeregfile 32x46) into the default build and 248 into the smallest one, which makes the floorplan of the top hard. Choosing the shape by placed area with a per-macro charge would cut these to 178 and 130 macros.
