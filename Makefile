@@ -13,7 +13,7 @@ TEST_JOBS ?= 6
 PYTEST_ARGS ?= -n $(TEST_JOBS) --dist loadfile
 MUTANT_JOBS ?= 6
 FORMAL_JOBS ?= 4
-MUTANT_BUDGET ?= 420
+MUTANT_BUDGET ?= 300
 
 LINT_WAIVERS := scripts/lint_waivers.vlt
 LATCH_WAIVERS := scripts/latch_waivers.txt

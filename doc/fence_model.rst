@@ -13,7 +13,7 @@ Running the models
 
 Run ``make model`` at the top of the repository, or ``make -C dv/murphi``. You need the Debian package ``rumur``. The generated C sources, the verifiers and their logs are placed in ``build/murphi``. Each verifier runs with two threads and a limit of five minutes. The run fails on an assertion, an invariant, a deadlock, a verifier error or the time limit, and it then prints the rule sequence of the counterexample. The full trace with every state is in ``build/murphi/<model>.log``.
 
-The figures below were measured with ``make -C dv/murphi`` on an eight-core machine that other jobs shared.
+The figures below were measured with ``make model`` on an eight-core machine that other jobs shared heavily, so the run times are well above those of an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -23,10 +23,10 @@ The figures below were measured with ``make -C dv/murphi`` on an eight-core mach
      - Run time
    * - ``sk_fence_msg``
      - 3,811,940
-     - 54 s
+     - 113 s
    * - ``sk_walker_pipe``
      - 2,712,402
-     - 22 s
+     - 46 s
 
 Message model
 -------------
@@ -342,7 +342,7 @@ Rather than model these steps in Murphi, the property the pipeline model checks 
 
 The harness models the block table by versions. Entries 0 and 1 of the first line of sequences 0 and 1 are valid, and each holds its version number as its page. The host rewrites one entry at a time, only while no invalidation is queued or running and only after the previous change was fenced, by counting up its version. It submits invalidations by sequence or of all sequences at any time. Memory takes line reads with free delay, answers them in order with free delay, and reads the table when it answers. The fetch client asks for any of the four entries, with at most two lookups open, and releases every translation in the cycle after it receives it. When the walker epoch flips, the harness marks the versions that the invalidation covered as fenced. Every translation that the client receives with the current epoch must then carry the fenced version or the current one. A translation of an older version after the flip is a stale translation handed over after its invalidation took effect.
 
-The proof is bounded. ``abc bmc3`` shows that no trace of up to 18 cycles from reset breaks the property, which is enough for a lookup to miss, walk, install, be invalidated after a rewrite and be looked up again. It runs in about two minutes. Two faults planted in a copy of the walker were caught within 12 cycles: keeping the fill buffer live across an invalidation, and removing the forwarding of an installed word to the next L1 compare.
+The proof is bounded. ``abc bmc3`` shows that no trace of up to 18 cycles from reset breaks the property, which is enough for a lookup to miss, walk, install, be invalidated after a rewrite and be looked up again. It ran in 146 s within ``make formal``. Two deliberate test bugs, each applied to a copy of the walker and not kept, were caught within 12 cycles: keeping the fill buffer live across an invalidation, and removing the forwarding of an installed word to the next L1 compare.
 
 The proof leaves out the following:
 

@@ -192,3 +192,34 @@ Sizes and limits
 - The tile credit proof shortens the drain delay to 2 cycles, because the credits do not
   depend on it.
 - The walker translation proof is bounded, at depth 18 from reset.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.csv`` holds one-line faults drawn by
+``scripts/mutants.py`` on lines of the RTL units and the arithmetic cells. These are
+deliberate test bugs. The script applies each one to a copy of ``rtl/`` under
+``build/mutants`` and never to ``rtl/`` itself.
+
+The draw orders every candidate line of every unit with ``shuf`` driven by a fixed seed,
+skips declarations, reset branches and the generated constant tables, classifies each line
+as control (state machines, handshakes, counters, credits) or datapath, and applies one
+operator from a fixed list chosen by a seeded draw per line: swap ``==`` and ``!=``, swap
+``<`` and ``<=``, swap ``&&`` and ``||``, swap +1 and -1, invert a condition, swap
+``1'b1`` and ``1'b0``, drop a term of ``&`` or ``|``, and shift an index by one. The table
+is committed before any run. A row leaves it only if it does not build or its line is gone
+(``dv/mutants/pruned.csv`` keeps those), and later draws only add rows.
+
+Each mutant runs against the unit test in its row. A survivor then runs against the
+top-level selection (``test_small_build[small]`` in ``dv/tests/test_small_build.py``).
+A survivor of both needs a killing test or an equivalence proof, and at most two are
+waived with a reason. An equivalence proof cited in a row is run by every mutant run, and
+a proof that fails fails the run. A survivor that has neither yet carries ``known issue:``
+and its reason in its waiver column, so it is reported on every run without failing it.
+
+``make mutants`` runs in CI the rows whose recorded run times fit a budget of
+``MUTANT_BUDGET`` seconds per job at ``MUTANT_JOBS`` jobs, quickest first, together with
+every cited equivalence proof. ``make mutants MUTANT_BUDGET=`` runs every row and sends
+unit-test survivors to the top-level selection.
+
+@@MUTANTS@@

@@ -704,6 +704,28 @@ async def reset_state(dut):
 
 
 @cocotb.test()
+async def reset_outputs(dut):
+    """No store write or completion leaves the arrays while reset is held, nor in the first
+    cycle after it, so a register that resets to an active value shows up here."""
+    Clock(dut.clk, 10, unit="ns").start()
+    dut.rst_n.value = 0
+    for name in ("k_valid", "v_valid", "k_job_end", "v_job_end", "done_ready", "ml_rd_contributed"):
+        getattr(dut, name).value = 0
+    for name in ("k_data", "v_data", "k_tag", "v_tag", "q_rd_data", "ml_rd_m", "ml_rd_l", "o_rd_data", "ctx0", "ctx1"):
+        getattr(dut, name).value = 0
+    await RisingEdge(dut.clk)
+    for cycle in range(6):
+        if cycle == 4:
+            dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+        active = {name: int(getattr(dut, name).value) for name in ("ml_wr_enable", "o_wr_enable", "done_valid")}
+        phase = "in reset" if cycle < 4 else "after reset"
+        assert not any(active.values()), f"cycle {cycle} {phase}: {active}"
+        await RisingEdge(dut.clk)
+    log("no store write or completion during reset or in the cycle after it")
+
+
+@cocotb.test()
 async def throughput(dut):
     """Tile period with streams at one beat per cycle, per head dimension and group size."""
     rng = np.random.default_rng(13)
@@ -748,7 +770,7 @@ BUILDS = {
     "l64_d256": {"LANES": 64, "MAX_HEAD_DIM": 256},
     "l64_d64": {"LANES": 64, "MAX_HEAD_DIM": 64},
 }
-TESTS = ["random_jobs", "masked_rows", "killed_jobs", "throughput", "reset_state"]
+TESTS = ["random_jobs", "masked_rows", "killed_jobs", "throughput", "reset_state", "reset_outputs"]
 
 
 def rtl_root():

@@ -580,6 +580,30 @@ async def finalize_smoke(dut):
 
 
 @cocotb.test()
+async def done_ready_in_reset(dut):
+    """The done handshake is not ready while reset is held, because no port accepts a
+    transfer while the logic behind it is in reset."""
+    for name in ("ctx_valid", "ctx_kill", "job_kill", "ctx_job", "ctx_rows", "ctx_head_dim",
+                 "ctx_out_addr", "ctx_lse_addr", "ctx_v_scale", "done_valid", "done_ctx",
+                 "o_load", "o_load_ctx", "o_load_addr", "o_load_data", "ml_load",
+                 "ml_load_ctx", "ml_load_row", "ml_load_m", "ml_load_l",
+                 "ml_load_contributed", "cl_aw_valid", "cl_aw_addr", "cl_aw_beats",
+                 "cl_w_valid", "cl_w_data", "cl_w_strb", "cl_w_last", "awready", "wready",
+                 "bid", "bresp", "bvalid"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    Clock(dut.clk, 10, unit="ns").start(start_high=False)
+    await RisingEdge(dut.clk)
+    for cycle in range(4):
+        await FallingEdge(dut.clk)
+        assert int(dut.done_ready.value) == 0, f"done ready in reset, cycle {cycle}"
+    dut.rst_n.value = 1
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    log("done is not ready while reset is held")
+
+
+@cocotb.test()
 async def finalize_late_kill(dut):
     """Jobs killed while O is read and after their context is released stop offering output
     bursts, still get the responses of the bursts already offered, and then end with their event.
