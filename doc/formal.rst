@@ -172,7 +172,8 @@ translation proof is unbounded, by property-directed reachability (``abc pdr``).
 
 The proofs ran one at a time on an eight-core machine that other jobs shared, in 487 s
 in all. ``make formal`` runs four at a time, so the reorder buffer proof sets its run
-time.
+time. Its last full run, on four cores that mutant runs shared, passed all 15 proofs in
+442 s (7 min 23 s).
 
 Sizes and limits
 ----------------
@@ -222,4 +223,127 @@ and its reason in its waiver column, so it is reported on every run without fail
 every cited equivalence proof. ``make mutants MUTANT_BUDGET=`` runs every row and sends
 unit-test survivors to the top-level selection.
 
-@@MUTANTS@@
+Mutant results
+--------------
+
+The table below sums up the last result of every row by unit. The rows drawn on
+2026-12-20 ran against their unit tests that day, on main from commit ``dd15f87`` (the
+draw) on, and their lines follow the moves made on main since. Of the 30 earlier rows,
+rows 1, 26 and 36 were run again that day (row 26 is killed, rows 1 and 36 survive and
+their proofs pass), and the other 27 keep the result of their earlier run. The top-level
+selection was not run for any survivor, because the small top-level build did not finish
+compiling on the shared machine within the day.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Equivalent
+     - Survived
+   * - append
+     - 8
+     - 8
+     - 0
+     - 0
+   * - arith
+     - 8
+     - 6
+     - 1
+     - 1
+   * - decoder
+     - 8
+     - 6
+     - 2
+     - 0
+   * - fetch
+     - 8
+     - 6
+     - 0
+     - 2
+   * - finalize
+     - 8
+     - 7
+     - 0
+     - 1
+   * - qo
+     - 8
+     - 5
+     - 0
+     - 3
+   * - queue
+     - 8
+     - 8
+     - 0
+     - 0
+   * - regs
+     - 8
+     - 7
+     - 1
+     - 0
+   * - score
+     - 8
+     - 7
+     - 0
+     - 1
+   * - softmax
+     - 8
+     - 7
+     - 0
+     - 1
+   * - value
+     - 8
+     - 7
+     - 0
+     - 1
+   * - walker
+     - 8
+     - 8
+     - 0
+     - 0
+   * - all
+     - 96
+     - 82
+     - 4
+     - 10
+
+Two of the killing tests were added for this run: ``reset_outputs`` in
+``dv/units/arrays/test_arrays.py`` kills row 71, and ``done_ready_in_reset`` in
+``dv/units/finalize/test_finalize.py`` kills row 79. Row 54 is killed by the
+``l512_d256`` build of the query store test, because only that build runs contexts of
+different head dimensions.
+
+Four survivors are proved equivalent, and none is waived:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Proof
+     - Reason
+   * - 1
+     - ``dv/mutants/route_error_reset.ys``
+     - The reset value of ``route_error`` is never read.
+   * - 36
+     - ``dv/mutants/event_loop_bound.eqy``
+     - The extra loop pass only reads and writes outside the counter array.
+   * - 55
+     - ``dv/mutants/log2_special_slice.eqy``
+     - The cast to the special-case type drops the two extra bits.
+   * - 67
+     - ``dv/mutants/drain_pops_bound.ys``
+     - The clamp writes the value ``drain_pops`` already holds.
+
+Known issues
+------------
+
+- Mutants 69, 80, 90, 94, 96, 98, 100, 109, 112 and 119 survive their unit tests and have
+  no killing test or proof yet. Their rows carry ``known issue:`` and the reason, and the
+  owners of the units were told which cases the tests miss.
+- The top-level selection did not run for any survivor (see above).
+- The reorder buffer is proved only with two regions.
+- The walker translation proof is bounded at depth 18 and has no simulation twin, because
+  its check needs the versions of the block table that the harness models.
+- The job table proof does not show that every job completes, only that it completes at
+  most once and that a completion is not lost.

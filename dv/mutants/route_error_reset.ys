@@ -8,18 +8,18 @@
 # equiv_induct needs, since route_error itself differs after every reset.
 
 # Read the design as written
-read_slang rtl/sk_pkg.sv rtl/common/sk_fifo.sv rtl/common/sk_prefix_count.sv rtl/common/sk_popcount.sv rtl/decoder/sk_rice_sums.sv rtl/decoder/sk_comp_word_fifo.sv rtl/decoder/sk_comp_lane.sv rtl/decoder/sk_comp_decoder.sv dv/mutants/route_error_observer.sv --top sk_comp_decoder --keep-hierarchy
+read_slang rtl/sk_pkg.sv rtl/common/sk_fifo.sv rtl/common/sk_prefix_count.sv rtl/common/sk_popcount.sv rtl/decoder/sk_rice_sums.sv rtl/decoder/sk_rice_sums.sv rtl/decoder/sk_comp_word_fifo.sv rtl/decoder/sk_comp_lane.sv rtl/decoder/sk_comp_decoder.sv dv/mutants/route_error_observer.sv --top sk_comp_decoder --keep-hierarchy
 hierarchy -top sk_comp_decoder
-blackbox sk_comp_lane* sk_comp_word_fifo* sk_fifo* sk_prefix_count*
+blackbox sk_rice_sums* sk_comp_lane* sk_comp_word_fifo* sk_fifo* sk_prefix_count*
 proc; flatten; opt_clean
 expose -evert sk_comp_decoder/t:sk_*
 rename sk_comp_decoder gold
 design -stash gold
 
 # Read the mutated copy
-read_slang rtl/sk_pkg.sv rtl/common/sk_fifo.sv rtl/common/sk_prefix_count.sv rtl/common/sk_popcount.sv build/mutants/1/rtl/decoder/sk_rice_sums.sv build/mutants/1/rtl/decoder/sk_comp_word_fifo.sv build/mutants/1/rtl/decoder/sk_comp_lane.sv build/mutants/1/rtl/decoder/sk_comp_decoder.sv dv/mutants/route_error_observer.sv --top sk_comp_decoder --keep-hierarchy
+read_slang rtl/sk_pkg.sv rtl/common/sk_fifo.sv rtl/common/sk_prefix_count.sv rtl/common/sk_popcount.sv build/mutants/1/rtl/decoder/sk_rice_sums.sv build/mutants/1/rtl/decoder/sk_rice_sums.sv build/mutants/1/rtl/decoder/sk_comp_word_fifo.sv build/mutants/1/rtl/decoder/sk_comp_lane.sv build/mutants/1/rtl/decoder/sk_comp_decoder.sv dv/mutants/route_error_observer.sv --top sk_comp_decoder --keep-hierarchy
 hierarchy -top sk_comp_decoder
-blackbox sk_comp_lane* sk_comp_word_fifo* sk_fifo* sk_prefix_count*
+blackbox sk_rice_sums* sk_comp_lane* sk_comp_word_fifo* sk_fifo* sk_prefix_count*
 proc; flatten; opt_clean
 expose -evert sk_comp_decoder/t:sk_*
 rename sk_comp_decoder gate
