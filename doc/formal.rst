@@ -294,9 +294,9 @@ compiling on the shared machine within the day.
      - 1
    * - value
      - 8
-     - 7
+     - 8
      - 0
-     - 1
+     - 0
    * - walker
      - 8
      - 8
@@ -304,9 +304,9 @@ compiling on the shared machine within the day.
      - 0
    * - all
      - 96
-     - 82
+     - 83
      - 4
-     - 10
+     - 9
 
 Two of the killing tests were added for this run: ``reset_outputs`` in
 ``dv/units/arrays/test_arrays.py`` kills row 71, and ``done_ready_in_reset`` in
@@ -338,7 +338,7 @@ Four survivors are proved equivalent, and none is waived:
 Known issues
 ------------
 
-- Mutants 69, 80, 90, 94, 96, 98, 100, 109, 112 and 119 survive their unit tests and have
+- Mutants 69, 80, 90, 94, 96, 98, 100, 109 and 119 survive their unit tests and have
   no killing test or proof yet. Their rows carry ``known issue:`` and the reason, and the
   owners of the units were told which cases the tests miss.
 - The top-level selection did not run for any survivor (see above).
