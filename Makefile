@@ -10,7 +10,9 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 TEST_JOBS ?= 6
-PYTEST_ARGS ?= -n $(TEST_JOBS) --dist loadfile
+TEST_BUILD_JOBS ?= $(TEST_JOBS)
+PYTEST_ARGS ?= -n $(TEST_JOBS) --dist loadgroup --durations=25
+TARGET_CASES := dv/tests/test_targets.py dv/tests/test_migration.py -k "default and (test_targets or migration_target)"
 MUTANT_JOBS ?= 6
 FORMAL_JOBS ?= 4
 MUTANT_BUDGET ?= 300
@@ -154,11 +156,24 @@ elab-point:
 	fi; \
 	echo "elab: $(POINT) has $$cells cells, no unwaived latch, loop, undriven or multiply driven net"
 
-# Run test files in parallel, one file per worker, so unit builds are never shared
+# Build both shipped designs first, because every top-level item shares them, then run
+# every item in parallel. Each unit testbench file stays on one worker, which builds it.
 test:
 	@mkdir -p $(BUILD)/test
-	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-8} \
-	  $(PYTHON) -m pytest -q dv --junitxml=$(BUILD)/test/junit.xml $(PYTEST_ARGS)
+	@rm -f $${SK_BUILD_DIR:-$(BUILD)/sim}/figures.txt
+	@printf '%s\n' $(BUILDS) | SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-$(TEST_BUILD_JOBS)} \
+	  xargs -P 2 -I{} $(PYTHON) dv/tb/sk_tb/runner.py {} || echo "test: a shipped build failed, so its items will fail"
+	status=0; SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-2} \
+	  $(PYTHON) -m pytest -q dv --junitxml=$(BUILD)/test/junit.xml $(PYTEST_ARGS) || status=$$?; \
+	  cat $${SK_BUILD_DIR:-$(BUILD)/sim}/figures.txt 2>/dev/null || true; exit $$status
+
+# Measure the requirements' targets on the default build alone
+targets:
+	@mkdir -p $(BUILD)/test
+	@rm -f $${SK_BUILD_DIR:-$(BUILD)/sim}/figures.txt
+	status=0; SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-$(TEST_BUILD_JOBS)} \
+	  $(PYTHON) -m pytest -q $(TARGET_CASES) -n $(TEST_JOBS) --junitxml=$(BUILD)/test/targets.xml || status=$$?; \
+	  cat $${SK_BUILD_DIR:-$(BUILD)/sim}/figures.txt 2>/dev/null || true; exit $$status
 
 # Prove the bound properties at small sizes, failing on any proof that is not a pass
 formal:

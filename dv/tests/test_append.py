@@ -7,7 +7,7 @@ import pytest
 from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, OUTPUT_WRITE_ID, Bench
 from sk_tb.env import TopEnv
 from sk_tb.host import SlotConfig, frame_shift_for
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 HOLD_CYCLES = 4000
 
@@ -162,6 +162,6 @@ async def append_response_held_after_attention(dut):
 
 
 @pytest.mark.sim
-@pytest.mark.parametrize("config", [DEFAULT_BUILD, SMALL_BUILD], ids=["default", "small"])
-def test_append(config):
-    run_cocotb("test_append", config, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_append(config, case):
+    run_cocotb("test_append", config, testcase=case)

@@ -9,7 +9,7 @@ from ref_fp64 import TARGET_LSE_ERROR, AttentionResult, accuracy, attention, bf1
 from sk_tb.bench import Bench
 from sk_tb.env import TopEnv
 from sk_tb.host import SlotConfig, Status, f32_bits, to_bf16_bits
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 # The engine's own error stays far below one BF16 unit in the last place, so its
 # output is at most one unit (2^-7 relative) from the rounded FP64 result.
@@ -108,6 +108,6 @@ async def decode_and_masked_rows(dut):
 
 
 @pytest.mark.sim
-@pytest.mark.parametrize("config", [DEFAULT_BUILD, SMALL_BUILD], ids=["default", "small"])
-def test_attention_smoke(config):
-    run_cocotb("test_attention_smoke", config, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_attention_smoke(config, case):
+    run_cocotb("test_attention_smoke", config, testcase=case)

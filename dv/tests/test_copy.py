@@ -17,7 +17,7 @@ from sk_tb.host import (
     frame_shift_for,
     to_bf16_bits,
 )
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 
 def head_dim_for_build(wanted):
@@ -147,6 +147,6 @@ async def compress_validation(dut):
 
 
 @pytest.mark.sim
-@pytest.mark.parametrize("config", [DEFAULT_BUILD, SMALL_BUILD], ids=["default", "small"])
-def test_copy(config):
-    run_cocotb("test_copy", config, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_copy(config, case):
+    run_cocotb("test_copy", config, testcase=case)

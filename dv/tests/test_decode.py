@@ -7,7 +7,7 @@ import pytest
 from sk_tb.bench import Bench
 from sk_tb.env import TopEnv
 from sk_tb.host import SlotConfig, frame_shift_for
-from sk_tb.runner import DEFAULT_BUILD, run_cocotb
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 # Group, head dimension, page size and context of each decode job
 DECODE_CASES = (
@@ -30,6 +30,10 @@ PREFILL_GROUP = 4
 LARGEST = SlotConfig(head_dim=256, page=64)
 
 
+def head_dim_for_build(wanted):
+    return min(wanted, plusarg_int("sk_max_head_dim", 256))
+
+
 async def start_bench(dut):
     env = await TopEnv(dut).start()
     bench = Bench(env, frame_shift=frame_shift_for([LARGEST]))
@@ -40,7 +44,7 @@ async def start_bench(dut):
 async def run_decode_cases(bench, rng, cases, first_sequence):
     """Run cases in batches of eight slots, every job of a batch in flight together."""
     for first in range(0, len(cases), 8):
-        batch = cases[first : first + 8]
+        batch = [(group, head_dim_for_build(head_dim), page, context) for group, head_dim, page, context in cases[first : first + 8]]
         for slot, (group, head_dim, page, context) in enumerate(batch):
             await bench.program_slot(slot, SlotConfig(head_dim=head_dim, group=group, page=page))
         for slot, (group, head_dim, page, context) in enumerate(batch):
@@ -77,10 +81,10 @@ async def chunked_prefill(dut):
 
     # Causal, sliding window with causal, and sliding window alone
     configs = [
-        SlotConfig(head_dim=128, group=PREFILL_GROUP, page=32, causal=True),
-        SlotConfig(head_dim=64, group=PREFILL_GROUP, page=16, causal=True, window=40),
-        SlotConfig(head_dim=256, group=PREFILL_GROUP, page=64, window=100),
-        SlotConfig(head_dim=128, group=PREFILL_GROUP, page=16, causal=True, window=7),
+        SlotConfig(head_dim=head_dim_for_build(128), group=PREFILL_GROUP, page=32, causal=True),
+        SlotConfig(head_dim=head_dim_for_build(64), group=PREFILL_GROUP, page=16, causal=True, window=40),
+        SlotConfig(head_dim=head_dim_for_build(256), group=PREFILL_GROUP, page=64, window=100),
+        SlotConfig(head_dim=head_dim_for_build(128), group=PREFILL_GROUP, page=16, causal=True, window=7),
     ]
     for slot, config in enumerate(configs):
         await bench.program_slot(slot, config)
@@ -105,5 +109,6 @@ async def chunked_prefill(dut):
 
 
 @pytest.mark.sim
-def test_decode():
-    run_cocotb("test_decode", DEFAULT_BUILD, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_decode(config, case):
+    run_cocotb("test_decode", config, testcase=case)

@@ -17,7 +17,7 @@ from sk_tb.host import (
     to_bf16_bits,
     to_e4m3_bits,
 )
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, run_cocotb
+from sk_tb.runner import run_cocotb, sim_cases
 
 RESERVED_FORMAT = 3
 
@@ -376,17 +376,10 @@ def quantization_reference(values, inv_scale):
     return to_e4m3_bits(np.asarray(values, dtype=np.float32) * np.float32(inv_scale))
 
 
-SMALL_BUILD_TESTS = "fp8_decode_and_prefill,fp8_appends,compressed_decode,format_mismatch"
-
-
 @pytest.mark.sim
-def test_formats():
-    run_cocotb("test_formats", DEFAULT_BUILD, seed=1)
-
-
-@pytest.mark.sim
-def test_formats_small():
-    run_cocotb("test_formats", SMALL_BUILD, testcase=SMALL_BUILD_TESTS, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_formats(config, case):
+    run_cocotb("test_formats", config, testcase=case)
 
 
 def test_special_codes_table():

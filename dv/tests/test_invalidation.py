@@ -7,22 +7,22 @@ from helpers_ext import (
     FenceCheck,
     Migration,
     MigrationQueue,
-    SnapshotReads,
     final_check,
     fence_counters,
     frame_span,
     head_dim_for_build,
     kv_reads_of_frame,
     plane_lines,
-    poll_until,
     poison_frame,
     service_until,
     start_bench,
 )
 
-from sk_tb.bench import CONTROL_READ_ID, KV_READ_IDS, figure
+from sk_tb.bench import CONTROL_READ_ID, KV_READ_IDS, RECORD_WRITE_ID, figure
 from sk_tb.host import (
+    DESCRIPTOR_BYTES,
     ENTRY_BYTES,
+    LINE_BYTES,
     RING_CTRL_ABORT,
     BlockEntry,
     CopyDescriptor,
@@ -32,9 +32,10 @@ from sk_tb.host import (
     Status,
     to_bf16_bits,
 )
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, run_cocotb
+from sk_tb.runner import run_cocotb, sim_cases
 
-WALK_DELAY = 800
+DESCRIPTOR_DELAY = 400
+WALK_HOLD_LIMIT = 3000
 SLOW_KV_DELAY = 600
 
 
@@ -197,6 +198,36 @@ async def changed_entry_seen_by_next_job(dut):
     await env.finish()
 
 
+class WalkHold:
+    """Hold condition for a block-table line read: wait for a record write after the invalidation's descriptor arrives.
+
+    The hold ends after WALK_HOLD_LIMIT cycles in any case, because a line read
+    issued ahead of the descriptor read on the same ID blocks that descriptor.
+    """
+
+    def __init__(self, bench, descriptor_address, started):
+        self.bench = bench
+        self.address = descriptor_address
+        self.started = started
+        self.arrival = None
+        self.scanned = 0
+
+    def __call__(self, cycle):
+        if self.arrival is None:
+            reads = [txn for txn in self.bench.reads_of(self.address, DESCRIPTOR_BYTES, ids={CONTROL_READ_ID}) if txn.issue_cycle >= self.started and txn.done_cycle is not None]
+            if not reads:
+                return cycle < self.started + WALK_HOLD_LIMIT
+            self.arrival = min(txn.done_cycle for txn in reads)
+        if cycle > self.arrival + WALK_HOLD_LIMIT:
+            return False
+        writes = self.bench.env.mem.w.log
+        for txn in writes[self.scanned :]:
+            if txn.id == RECORD_WRITE_ID and txn.issue_cycle > self.arrival:
+                return False
+        self.scanned = len(writes)
+        return True
+
+
 @cocotb.test()
 async def invalidation_meets_walk(dut):
     env, bench = await start_bench(dut)
@@ -212,39 +243,47 @@ async def invalidation_meets_walk(dut):
         block = 3
         old = seq.entries[block].page
 
-        # Copy the block first
+        # Copy the block and point the entry at the copy
         new = bench.host.pages.alloc()
         copy = CopyDescriptor(tag=bench.host.take_tag(), src_page=old, dst_page=new, k_lines=plane_lines(seq), v_lines=plane_lines(seq))
         await wait_record(bench, await bench.submit(1, copy, label=f"copy of block {block} of sequence {sequence_id}"))
-
-        # Start a cold job with a slow walk
-        snapshot = SnapshotReads(env, seq.bt_addr, 64)
-        delay = env.mem.add_delay(seq.bt_addr, 64, WALK_DELAY, write=False)
-        walker = await bench.submit(0, bench.attention(seq, 0, rng, qtok=2, start=0, end=100, qpos0=98), label=f"job of sequence {sequence_id} that walks")
-        await poll_until(bench, lambda: bench.reads_of(seq.bt_addr, 64, ids={CONTROL_READ_ID}), what="the walk of the block-table line")
-        walk = bench.reads_of(seq.bt_addr, 64, ids={CONTROL_READ_ID})[0]
-
-        # Remap and invalidate during the walk
         seq.entries[block].page = new
         bench.host.write_entry(seq, block)
+
+        # Slow the invalidation's descriptor read, and hold the line until a record follows it
+        started = env.cycle
+        slot_address = bench.host.rings[1] + DESCRIPTOR_BYTES * bench.host.tails[1]
+        slow_descriptor = env.mem.add_delay(slot_address, DESCRIPTOR_BYTES, DESCRIPTOR_DELAY, write=False)
+        held_line = env.mem.add_delay(seq.bt_addr, LINE_BYTES, 0, write=False, hold=WalkHold(bench, slot_address, started))
+
+        # Announce a cold job and the invalidation back to back
+        walker = await bench.submit(0, bench.attention(seq, 0, rng, qtok=2, start=0, end=100, qpos0=98), label=f"cold job of sequence {sequence_id}")
         target = None if every else sequence_id
-        job = await bench.submit(1, invalidate(bench, target), label=f"{invalidate_label(target)} during the walk")
+        job = await bench.submit(1, invalidate(bench, target), label=f"{invalidate_label(target)} behind the cold job")
         await wait_record(bench, job)
         check = FenceCheck(bench, job)
         poison_frame(bench, old)
-        bench.log.info("walk %s, invalidation descriptor at cycle %d, its record issued at cycle %d", walk, check.start, check.record_issue)
-        env.mem.delays.remove(delay)
         await wait_record(bench, walker)
+        env.mem.delays.remove(slow_descriptor)
+        env.mem.delays.remove(held_line)
         later = await bench.submit(0, bench.attention(seq, 0, rng, qtok=2, start=0, end=100, qpos0=98), label=f"job of sequence {sequence_id} after the invalidation")
         await wait_record(bench, later)
-        bench.log.info("%d beats served from snapshots, %d of them older than the memory", snapshot.served, snapshot.stale)
+
+        # Require a line read in flight from before the descriptor arrived until after the record write
+        walks = [txn for txn in bench.reads_of(seq.bt_addr, LINE_BYTES, ids={CONTROL_READ_ID}) if txn.issue_cycle >= started]
+        met = [txn for txn in walks if txn.issue_cycle < check.start and txn.first_cycle is not None and txn.first_cycle > check.record_issue]
+        again = [txn for txn in walks if txn.issue_cycle > check.start]
+        bench.log.info(
+            "%s: descriptor beat at cycle %d, record write at cycle %d, line reads %s, %d of them issued after the descriptor",
+            job.label,
+            check.start,
+            check.record_issue,
+            [str(txn) for txn in walks],
+            len(again),
+        )
+        if not met:
+            problems.append(f"no line read of sequence {sequence_id} was in flight from before the descriptor of {job.label} (cycle {check.start}) until its record write (cycle {check.record_issue}), so the case was not produced")
         problems += check.problems + check.check_frames(bench, [old])
-        read = check.descriptor_read
-        if not walk.issue_cycle < read.issue_cycle < walk.done_cycle:
-            problems.append(f"the walk {walk} was not in flight when the descriptor of {job.label} was read ({read}), so the case was not produced")
-        if not snapshot.stale:
-            problems.append("no walk returned the block-table line as it was before the remap")
-        snapshot.close()
     await bench.wait()
     final_check(bench, problems, "invalidation during a walk")
     await env.finish()
@@ -427,14 +466,7 @@ async def wait_invalidation(bench, queue, sequence, label):
     return job
 
 
-SMALL_BUILD_TESTS = "invalidations_under_load,changed_entry_seen_by_next_job,invalidation_meets_walk"
-
-
 @pytest.mark.sim
-def test_invalidation():
-    run_cocotb("test_invalidation", DEFAULT_BUILD, seed=1)
-
-
-@pytest.mark.sim
-def test_invalidation_small():
-    run_cocotb("test_invalidation", SMALL_BUILD, testcase=SMALL_BUILD_TESTS, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_invalidation(config, case):
+    run_cocotb("test_invalidation", config, testcase=case)

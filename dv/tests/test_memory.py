@@ -9,7 +9,7 @@ from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
 from sk_tb.bench import Bench
 from sk_tb.env import TopEnv
 from sk_tb.host import SlotConfig, frame_shift_for
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 FRAME_SHIFT = frame_shift_for([SlotConfig(head_dim=256, page=64)])
 FIRST_REGION = dict(buffer_base=0x1000_0000, kv_base=0x4000_0000)
@@ -172,6 +172,6 @@ async def doorbell_in_first_cycle_after_reset(dut):
 
 
 @pytest.mark.sim
-@pytest.mark.parametrize("config", [DEFAULT_BUILD, SMALL_BUILD], ids=["default", "small"])
-def test_memory(config):
-    run_cocotb("test_memory", config, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_memory(config, case):
+    run_cocotb("test_memory", config, testcase=case)

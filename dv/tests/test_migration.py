@@ -1,4 +1,4 @@
-"""Page migration under running jobs"""
+"""Page migration under running jobs and the migration target"""
 
 import cocotb
 import numpy as np
@@ -18,10 +18,10 @@ from helpers_ext import (
 )
 
 from sk_tb.axi_mem import WritePortConfig
-from sk_tb.bench import APPEND_WRITE_ID, COPY_READ_ID, figure
+from sk_tb.bench import APPEND_WRITE_ID, COPY_READ_ID, figure, targets_apply
 from sk_tb.env import streaming_read_config
 from sk_tb.host import CTRL_ENABLE, REG_CTRL, CopyDescriptor, InvalidateDescriptor, SlotConfig
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, run_cocotb
+from sk_tb.runner import run_cocotb, sim_cases
 
 MIGRATION_TARGET = 0.75
 MIGRATION_STRIDE = 16
@@ -72,6 +72,33 @@ def same_outputs(bench, plain, moved, config):
 
 
 @cocotb.test()
+async def migrate_under_running_jobs(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(121)
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=8, page=16)
+    await bench.program_slot(0, config)
+    sequences = [bench.host.new_sequence(number, config) for number in range(3)]
+    for seq in sequences:
+        bench.host.fill_random(seq, 800, rng)
+
+    # Start long decodes on every sequence
+    for number, seq in enumerate(sequences):
+        await bench.submit(number, bench.attention(seq, 0, rng), label=f"decode of sequence {seq.sequence} over 800 tokens")
+        await bench.submit(number, bench.attention(seq, 0, rng, start=100, end=700, qpos0=699), label=f"decode of sequence {seq.sequence} over [100, 700)")
+
+    # Move blocks of the same sequences while they run, every fourth one with invalidate all
+    moves = [Migration(bench, sequences[number % 3], block, 3, every=number % 4 == 3) for number, block in enumerate((5, 30, 43, 2, 40, 20, 11, 35))]
+    queue = MigrationQueue(moves, 2)
+    await queue.step()
+    await service_until(bench, lambda: queue.done and not bench.open_jobs(), step=queue.step, what="the migrations under running jobs")
+    for seq in sequences:
+        await bench.submit(seq.sequence, bench.attention(seq, 0, rng), label=f"decode of sequence {seq.sequence} after the moves")
+    await bench.wait()
+    final_check(bench, queue.problems(), "migrations under running jobs")
+    await env.finish()
+
+
+@cocotb.test()
 async def migration_target(dut):
     config = SlotConfig(head_dim=head_dim_for_build(128), group=8, page=16)
     writes = WritePortConfig(b_latency=16, b_latency_jitter=48)
@@ -101,11 +128,14 @@ async def migration_target(dut):
     windows = [move.fence.window for move in moves]
     figure(bench.log, f"fence latency during the migration run: descriptor beat to record write {min(windows)} to {max(windows)} cycles, mean {np.mean(windows):.0f}")
 
-    # Compare outputs, fences and the target
+    # Compare outputs and fences, and the figure on the default build only
     problems = same_outputs(bench, plain, moved, config) + queue.problems()
-    for port, value in zip(("r0", "r1"), figures):
-        if value < MIGRATION_TARGET:
-            problems.append(f"{port} utilization {100 * value:.1f}% with migration, below the 75% target")
+    if targets_apply(bench.build):
+        for port, value in zip(("r0", "r1"), figures):
+            if value < MIGRATION_TARGET:
+                problems.append(f"{port} utilization {100 * value:.1f}% with migration, below the 75% target")
+    else:
+        bench.log.info("the 75%% target belongs to the default build, so this build's figure is reported only")
     final_check(bench, problems, "migration target")
     await env.finish()
 
@@ -214,15 +244,6 @@ async def copy_after_appending_job(dut):
 
 
 @pytest.mark.sim
-def test_migration():
-    run_cocotb("test_migration", DEFAULT_BUILD, testcase="tail_page_migration,copy_after_appending_job", seed=1)
-
-
-@pytest.mark.sim
-def test_migration_small():
-    run_cocotb("test_migration", SMALL_BUILD, testcase="copy_after_appending_job", seed=1)
-
-
-@pytest.mark.sim
-def test_migration_target_long():
-    run_cocotb("test_migration", DEFAULT_BUILD, testcase="migration_target", seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_migration(config, case):
+    run_cocotb("test_migration", config, testcase=case)

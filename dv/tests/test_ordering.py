@@ -7,7 +7,7 @@ import pytest
 from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, Bench
 from sk_tb.env import TopEnv
 from sk_tb.host import CopyDescriptor, SlotConfig, frame_shift_for
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 SLOW_READ_CYCLES = 3000
 HOLD_CYCLES = 6000
@@ -101,6 +101,6 @@ async def hazard_with_held_append_data(dut):
 
 
 @pytest.mark.sim
-@pytest.mark.parametrize("config", [DEFAULT_BUILD, SMALL_BUILD], ids=["default", "small"])
-def test_ordering(config):
-    run_cocotb("test_ordering", config, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_ordering(config, case):
+    run_cocotb("test_ordering", config, testcase=case)

@@ -1,4 +1,4 @@
-"""Pause, drain and abort of rings, and failed jobs with new rows"""
+"""Pause, drain, abort and disable of rings, and failed jobs with new rows"""
 
 import cocotb
 import numpy as np
@@ -16,11 +16,13 @@ from helpers_ext import (
 
 from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, KV_READ_IDS, OUTPUT_WRITE_ID
 from sk_tb.host import (
+    CTRL_ENABLE,
     IRQ_COMPLETION,
     IRQ_DRAINED_SHIFT,
     IRQ_ERROR,
     RECORD_BYTES,
     REG_CRING_TAIL,
+    REG_CTRL,
     REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
     RING_CTRL,
@@ -39,7 +41,7 @@ from sk_tb.host import (
     ring_register,
     to_bf16_bits,
 )
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, run_cocotb
+from sk_tb.runner import run_cocotb, sim_cases
 
 QUIET_CYCLES = 1500
 ABORT_SLACK = 16
@@ -440,14 +442,39 @@ async def failures_with_new_rows(dut):
     await env.finish()
 
 
-SMALL_BUILD_TESTS = "abort_with_held_append,failures_with_new_rows"
+@cocotb.test()
+async def disable_lets_dispatched_jobs_finish(dut):
+    env, bench, config, rng = await start_queue_bench(dut, 236)
+    seq = bench.host.new_sequence(5, config)
+    bench.host.fill_random(seq, 300, rng)
+    jobs = [await bench.submit(number % 4, bench.attention(seq, 0, rng, start=number), label=f"job {number}") for number in range(12)]
+    await bench.wait_dispatched(jobs[0])
+    await env.apb.write(REG_CTRL, 0)
+    heads = [await head(bench, queue) for queue in range(4)]
+
+    # Let dispatched jobs finish while HEAD stays put
+    await env.cycles(4 * QUIET_CYCLES)
+    await bench.collect()
+    later = [await head(bench, queue) for queue in range(4)]
+    problems = []
+    if later != heads:
+        problems.append(f"HEAD moved from {heads} to {later} with ENABLE clear")
+    dispatched = [job for job in jobs if await bench.dispatched(job)]
+    problems += [f"{job.label} was dispatched and has no record with ENABLE clear" for job in dispatched if job.record is None]
+    problems += [f"{job.label} completed without being dispatched" for job in jobs if job not in dispatched and job.record is not None]
+    problems += [f"{job.label} read its Q with ENABLE clear" for job in jobs if job not in dispatched and dispatched_by_q_read(bench, job)]
+    if len(dispatched) == len(jobs):
+        problems.append("every job was dispatched before ENABLE was cleared, so the case was not produced")
+    bench.log.info("%d of %d jobs dispatched before ENABLE was cleared, HEAD %s", len(dispatched), len(jobs), heads)
+
+    # Enable again
+    await env.apb.write(REG_CTRL, CTRL_ENABLE)
+    await bench.wait()
+    final_check(bench, problems, "disable")
+    await env.finish()
 
 
 @pytest.mark.sim
-def test_queue_control():
-    run_cocotb("test_queue_control", DEFAULT_BUILD, seed=1)
-
-
-@pytest.mark.sim
-def test_queue_control_small():
-    run_cocotb("test_queue_control", SMALL_BUILD, testcase=SMALL_BUILD_TESTS, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_queue_control(config, case):
+    run_cocotb("test_queue_control", config, testcase=case)

@@ -23,7 +23,7 @@ from sk_tb.host import (
     frame_shift_for,
     ring_register,
 )
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 JOB_TABLE_ENTRIES = 8
 SPARE_RECORD = bytes([0xEE]) * 32
@@ -247,6 +247,6 @@ async def completion_ring_full(dut):
 
 
 @pytest.mark.sim
-@pytest.mark.parametrize("config", [DEFAULT_BUILD, SMALL_BUILD], ids=["default", "small"])
-def test_queues(config):
-    run_cocotb("test_queues", config, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_queues(config, case):
+    run_cocotb("test_queues", config, testcase=case)

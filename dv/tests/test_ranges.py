@@ -7,7 +7,7 @@ import pytest
 from sk_tb.bench import KV_READ_IDS, Bench
 from sk_tb.env import TopEnv
 from sk_tb.host import SlotConfig, f32_bits, frame_shift_for
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 LSE_MINUS_INFINITY = 0xFF800000
 
@@ -174,6 +174,6 @@ async def empty_range(dut):
 
 
 @pytest.mark.sim
-@pytest.mark.parametrize("config", [DEFAULT_BUILD, SMALL_BUILD], ids=["default", "small"])
-def test_ranges(config):
-    run_cocotb("test_ranges", config, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_ranges(config, case):
+    run_cocotb("test_ranges", config, testcase=case)

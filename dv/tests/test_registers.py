@@ -1,4 +1,4 @@
-"""Register map, access types, interrupts, counters and status bits"""
+"""Register map, access types, reset, interrupts, counters and status bits"""
 
 import random
 
@@ -22,18 +22,22 @@ from sk_tb.host import (
     REG_ERR_TAG,
     REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
+    REG_KV_BASE_LO,
     REG_STATUS,
     RING_COUNT,
     RING_CTRL,
     RING_CTRL_ABORT,
     RING_CTRL_DRAIN,
     RING_CTRL_PAUSE,
+    RING_STATUS,
     RING_STATUS_ABORTING,
     RING_STATUS_DRAINING,
     RING_STATUS_EMPTY,
     RING_STATUS_PAUSED,
+    RING_TAIL,
     SLOT_COMMIT,
     SLOT_GENERATION,
+    SLOT_WINDOW,
     STATUS_IDLE,
     InvalidateDescriptor,
     RawDescriptor,
@@ -42,7 +46,7 @@ from sk_tb.host import (
     ring_register,
     slot_register,
 )
-from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, plusarg_int, run_cocotb
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 APB_WINDOW = 0x1000
 SETTLE_CYCLES = 32
@@ -125,7 +129,48 @@ async def reset_values_and_access(dut):
     # Check that nothing else moved
     for register in registers:
         await checker.expect(register.offset, " at the end")
+
+    # Enable with every ring empty and expect no traffic
+    await env.apb.write(REG_CTRL, CTRL_ENABLE)
+    await env.cycles(500)
+    for port in env.mem.ports:
+        if port.log:
+            checker.problems.append(f"{port.name} issued {len(port.log)} bursts with every ring empty")
+    if int(dut.irq.value):
+        checker.problems.append("irq high with every ring empty")
+    env.log.info("no traffic and no interrupt in 500 enabled cycles with empty rings")
     assert_no_problems(env, checker.problems, "register access")
+    await env.finish()
+
+
+@cocotb.test()
+async def access_in_first_cycle_after_reset(dut):
+    env = await TopEnv(dut).start()
+    checker = RegisterChecker(env)
+    for length in (2, 3, 17):
+        await env.apb.write(REG_KV_BASE_LO, 0x12345640)
+        await env.apb.write(slot_register(3, SLOT_WINDOW), 77)
+        tasks = []
+        await env.reset(length, before_release=lambda: tasks.append(env.apb.start_write(ring_register(1, RING_TAIL), 1)))
+        await tasks[0]
+        if env.apb.accesses[-1].wait_states != 1:
+            checker.problems.append(f"reset of {length} cycles: first-cycle write took {env.apb.accesses[-1].wait_states} wait states")
+
+        # Check that the doorbell took effect and everything else is back at reset
+        status = await env.apb.read(ring_register(1, RING_STATUS))
+        if status & RING_STATUS_EMPTY:
+            checker.problems.append(f"reset of {length} cycles: ring 1 STATUS 0x{status:x} after a first-cycle doorbell")
+        for offset in (REG_KV_BASE_LO, slot_register(3, SLOT_WINDOW)):
+            value = await env.apb.read(offset)
+            if value:
+                checker.problems.append(f"reset of {length} cycles: 0x{offset:03x} reads 0x{value:x}, written before the reset")
+        env.log.info("reset of %d cycles: first-cycle doorbell taken", length)
+        await env.reset(4)
+
+    # Compare every register with the model after the last reset
+    for register in sorted(checker.mirror.map.values(), key=lambda register: register.offset):
+        await checker.expect(register.offset, " after the last reset")
+    assert_no_problems(env, checker.problems, "access in the first cycle after reset")
     await env.finish()
 
 
@@ -460,14 +505,7 @@ async def status_bits(dut):
     await env.finish()
 
 
-SMALL_BUILD_TESTS = "reset_values_and_access,counters_after_run"
-
-
 @pytest.mark.sim
-def test_registers():
-    run_cocotb("test_registers", DEFAULT_BUILD, seed=1)
-
-
-@pytest.mark.sim
-def test_registers_small():
-    run_cocotb("test_registers", SMALL_BUILD, testcase=SMALL_BUILD_TESTS, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_registers(config, case):
+    run_cocotb("test_registers", config, testcase=case)

@@ -1,40 +1,49 @@
-"""Read port utilization and accuracy against FP64, measured and printed as FIGURE lines."""
+"""Read port utilization and accuracy against FP64"""
 
 import cocotb
 import numpy as np
 import pytest
-from ref_fp64 import TARGET_LSE_ERROR, TARGET_ROW_ERROR, accuracy, attention, bf16_to_f64
+from ref_fp64 import TARGET_LSE_ERROR, TARGET_ROW_ERROR, AttentionResult, accuracy, attention, bf16_to_f64, round_bf16
 
 from sk_tb.axi_mem import WritePortConfig
-from sk_tb.bench import Bench, figure
+from sk_tb.bench import Bench, figure, targets_apply
 from sk_tb.env import TopEnv, streaming_read_config
 from sk_tb.host import CTRL_ENABLE, REG_CTRL, SlotConfig, frame_shift_for, to_bf16_bits
-from sk_tb.runner import DEFAULT_BUILD, run_cocotb
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 UTILIZATION_TARGET = 0.85
 
-# One BF16 unit in the last place on every element of a row: the engine's FP32 result lies
-# within 2^-16 of the exact one, so its rounding differs from the rounded exact result by at
-# most one unit per element, and a unit is at most 2^-7 of the element.
+# Distance bound to the FP64 result rounded to BF16, from the arithmetic specification
 ENGINE_BOUND = 2.0**-7
 
+ACCURACY_HEAD_DIMS = (64, 128, 256)
 ACCURACY_GROUP = 16
-ACCURACY_JOBS = 4
-ACCURACY_CONTEXT = 200
+ACCURACY_QUERY_TOKENS = 4
+ACCURACY_ROWS = 1024
+ACCURACY_ROWS_OTHER_BUILDS = 256
+ACCURACY_CONTEXT = 128
+ACCURACY_QPOS0 = ACCURACY_CONTEXT - ACCURACY_QUERY_TOKENS
 OUTLIER_CHANNEL = 3
 OUTLIER_QK = 6.0
 OUTLIER_V = 20.0
+
+# A failure message that holds this phrase and nothing else is the listed miss of the row target
+ROW_TARGET_ONLY = "only the 2^-9 row target is missed"
 
 
 def log2_text(value):
     return "0" if value == 0 else f"2^{np.log2(value):.2f}"
 
 
+def head_dim_for_build(wanted):
+    return min(wanted, plusarg_int("sk_max_head_dim", 256))
+
+
 async def utilization_run(dut, head_dim, group, context, label):
-    """Eight decode sequences on two queues; returns the utilization of each read port."""
+    """Eight decode sequences on two queues; returns the bench and the utilization of each read port."""
     writes = WritePortConfig(b_latency=16, b_latency_jitter=48)
     env = await TopEnv(dut, read_config=streaming_read_config(), write_config=writes).start()
-    config = SlotConfig(head_dim=head_dim, group=group, page=16)
+    config = SlotConfig(head_dim=head_dim_for_build(head_dim), group=group, page=16)
     bench = Bench(env, frame_shift=frame_shift_for([config]))
     await bench.setup(enable=False)
     await bench.program_slot(0, config)
@@ -50,27 +59,31 @@ async def utilization_run(dut, head_dim, group, context, label):
     await bench.wait()
     figures = [port.utilisation(start) for port, start in zip((env.mem.r0, env.mem.r1), first)]
     beats = [sum(txn.length for txn in port.log[start:]) for port, start in zip((env.mem.r0, env.mem.r1), first)]
+    label = label.format(head_dim=config.head_dim)
     figure(bench.log, f"read port utilization, {label}: r0 {100 * figures[0]:.1f}%, r1 {100 * figures[1]:.1f}% ({beats[0]} and {beats[1]} beats)")
     bench.check()
     await env.finish()
-    return figures
+    return bench, figures
 
 
 @cocotb.test()
 async def utilization_target(dut):
-    figures = await utilization_run(dut, 128, 8, 1024, "decode BF16 D=128 G=8 P=16, 1,024-token contexts, 8 sequences on 2 queues (target 85%)")
+    bench, figures = await utilization_run(dut, 128, 8, 1024, "decode BF16 D={head_dim} G=8 P=16, 1,024-token contexts, 8 sequences on 2 queues (target 85%)")
+    if not targets_apply(bench.build):
+        bench.log.info("the 85%% target belongs to the default build, so this build's figure is reported only")
+        return
     for port, value in zip(("r0", "r1"), figures):
         assert value >= UTILIZATION_TARGET, f"{port} utilization {100 * value:.1f}% below the 85% target"
 
 
 @cocotb.test()
 async def utilization_short_contexts(dut):
-    await utilization_run(dut, 128, 8, 128, "decode BF16 D=128 G=8 P=16, 128-token contexts, 8 sequences on 2 queues")
+    await utilization_run(dut, 128, 8, 128, "decode BF16 D={head_dim} G=8 P=16, 128-token contexts, 8 sequences on 2 queues")
 
 
 @cocotb.test()
 async def utilization_head_dim_64(dut):
-    await utilization_run(dut, 64, 8, 1024, "decode BF16 D=64 G=8 P=16, 1,024-token contexts, 8 sequences on 2 queues")
+    await utilization_run(dut, 64, 8, 1024, "decode BF16 D={head_dim} G=8 P=16, 1,024-token contexts, 8 sequences on 2 queues")
 
 
 def fill_outlier(bench, seq, tokens, rng):
@@ -83,64 +96,93 @@ def fill_outlier(bench, seq, tokens, rng):
     bench.host.extend(seq, to_bf16_bits(k), to_bf16_bits(v))
 
 
+def ulp_violations(out, ref):
+    """Rows with an output further than one BF16 unit in the last place, at the row's largest magnitude, from bf16(o_ref)."""
+    rounded = round_bf16(ref)
+    largest = np.abs(rounded).max(axis=1)
+    exponent = np.floor(np.log2(np.where(largest > 0, largest, 1.0)))
+    unit = np.where(largest > 0, np.exp2(exponent - 7), 0.0)
+    return np.flatnonzero((np.abs(out - rounded) > unit[:, None]).any(axis=1))
+
+
 @cocotb.test()
 async def accuracy_against_fp64(dut):
     env = await TopEnv(dut).start()
     bench = Bench(env, frame_shift=frame_shift_for([SlotConfig(head_dim=256, page=16)]))
     await bench.setup()
     rng = np.random.default_rng(72)
+    head_dims = sorted({head_dim_for_build(head_dim) for head_dim in ACCURACY_HEAD_DIMS})
+    rows_per_job = ACCURACY_GROUP * ACCURACY_QUERY_TOKENS
+    rows = ACCURACY_ROWS if targets_apply(bench.build) else ACCURACY_ROWS_OTHER_BUILDS
+    jobs_per_case = rows // rows_per_job
     cases = []
-    for slot, head_dim in enumerate((64, 128, 256)):
+
+    # Submit every job of every head dimension and data kind
+    for slot, head_dim in enumerate(head_dims):
         config = SlotConfig(head_dim=head_dim, group=ACCURACY_GROUP, page=16)
         await bench.program_slot(slot, config)
         for data in ("gaussian", "outlier"):
             entries = []
-            for number in range(ACCURACY_JOBS):
-                seq = bench.host.new_sequence(len(cases) * ACCURACY_JOBS + number, config)
-                q = rng.standard_normal((ACCURACY_GROUP, head_dim))
+            for number in range(jobs_per_case):
+                seq = bench.host.new_sequence(len(cases) * jobs_per_case + number, config)
+                q = rng.standard_normal((rows_per_job, head_dim))
                 if data == "gaussian":
                     bench.host.fill_random(seq, ACCURACY_CONTEXT, rng)
                 else:
                     fill_outlier(bench, seq, ACCURACY_CONTEXT, rng)
                     q[:, OUTLIER_CHANNEL] *= OUTLIER_QK
                 q_bits = to_bf16_bits(q)
-                descriptor = bench.host.attention_job(seq, slot, q_bits, 0, ACCURACY_CONTEXT, ACCURACY_CONTEXT - 1)
-                job = await bench.submit(len(cases) % 4, descriptor, label=f"D={head_dim} {data} job {number}")
+                descriptor = bench.host.attention_job(seq, slot, q_bits, 0, ACCURACY_CONTEXT, ACCURACY_QPOS0)
+                job = await bench.submit((len(cases) + number) % 4, descriptor, label=f"D={head_dim} {data} job {number}")
                 entries.append((job, seq, q_bits))
             cases.append((head_dim, data, config, entries))
+        bench.log.info("submitted %d jobs of %d rows at D=%d", 2 * jobs_per_case, rows_per_job, head_dim)
     await bench.wait()
+    bench.check()
 
-    # Measure every case against FP64 attention on the same BF16 inputs
+    # Measure the engine and the rounded FP64 result against FP64 attention on the same inputs
     failures = []
+    row_misses = []
     for head_dim, data, config, entries in cases:
         outs, lses, refs = [], [], []
         for job, seq, q_bits in entries:
-            out, lse = bench.host.job_outputs(job.descriptor, ACCURACY_GROUP, head_dim)
-            ref = attention(
-                bf16_to_f64(q_bits), seq.k_values(), seq.v_values(), config.natural_scale, 0, ACCURACY_CONTEXT, ACCURACY_CONTEXT - 1, group=ACCURACY_GROUP
-            )
+            out, lse = bench.host.job_outputs(job.descriptor, rows_per_job, head_dim)
+            ref = attention(bf16_to_f64(q_bits), seq.k_values(), seq.v_values(), config.natural_scale, 0, ACCURACY_CONTEXT, ACCURACY_QPOS0, group=ACCURACY_GROUP)
             outs.append(bf16_to_f64(out))
             lses.append(lse.astype(np.float64))
             refs.append(ref)
-        merged = type(refs[0])(np.concatenate([r.out for r in refs]), np.concatenate([r.lse for r in refs]), np.concatenate([r.masked for r in refs]))
-        report = accuracy(np.concatenate(outs), np.concatenate(lses), merged)
-        name = f"accuracy D={head_dim} {data}, {report.rows} rows"
-        figure(bench.log, f"{name}: worst per-row relative L2 error {log2_text(report.worst_error)} (target 2^-9, reported only)")
-        figure(bench.log, f"{name}: rows above 2^-9 {100 * report.share_over_target:.2f}%")
-        figure(bench.log, f"{name}: worst LSE error {log2_text(report.worst_lse_error)} (target 2^-12)")
-        figure(bench.log, f"{name}: worst distance to the BF16-rounded FP64 result {log2_text(report.worst_engine_error)} (bound 2^-7)")
-        if report.worst_lse_error > TARGET_LSE_ERROR:
-            failures.append(f"{name}: LSE error {report.worst_lse_error:.3e} above 2^-12")
-        if report.worst_engine_error > ENGINE_BOUND:
-            failures.append(f"{name}: distance {report.worst_engine_error:.3e} to the rounded reference above 2^-7")
+        merged = AttentionResult(np.concatenate([r.out for r in refs]), np.concatenate([r.lse for r in refs]), np.concatenate([r.masked for r in refs]))
+        engine_out = np.concatenate(outs)
+        engine = accuracy(engine_out, np.concatenate(lses), merged)
+        rounded = accuracy(round_bf16(merged.out), merged.lse.astype(np.float32).astype(np.float64), merged)
+        name = f"accuracy D={head_dim} {data}, {engine.rows} rows"
+        figure(bench.log, f"{name}: worst per-row relative L2 error {log2_text(engine.worst_error)}, FP64 rounded to BF16 {log2_text(rounded.worst_error)} (target 2^-9)")
+        figure(bench.log, f"{name}: rows above 2^-9 {100 * engine.share_over_target:.2f}%, FP64 rounded to BF16 {100 * rounded.share_over_target:.2f}%")
+        figure(bench.log, f"{name}: worst LSE error {log2_text(engine.worst_lse_error)}, FP64 rounded to FP32 {log2_text(rounded.worst_lse_error)} (target 2^-12)")
+        figure(bench.log, f"{name}: worst distance to the FP64 result rounded to BF16 {log2_text(engine.worst_engine_error)} (bound 2^-7)")
 
-    # The 2^-9 row target is missed by BF16 rounding itself, so it is reported and never asserted
-    bench.log.info("2^-9 per-row target: reported only, because BF16 rounding of the exact result already misses it (%g)", TARGET_ROW_ERROR)
-    bench.check()
-    assert not failures, "; ".join(failures)
+        # Check the engine bound of the arithmetic specification on every build
+        off = ulp_violations(engine_out, merged.out)
+        if off.size:
+            failures.append(f"{name}: {off.size} rows with an output more than one BF16 unit from the rounded FP64 result, first row {off[0]}")
+        if engine.worst_engine_error > ENGINE_BOUND:
+            failures.append(f"{name}: distance {log2_text(engine.worst_engine_error)} to the rounded FP64 result above 2^-7")
+
+        # Check the targets on the default build only
+        if not targets_apply(bench.build):
+            continue
+        if engine.worst_lse_error > TARGET_LSE_ERROR:
+            failures.append(f"{name}: LSE error {log2_text(engine.worst_lse_error)} above 2^-12")
+        if engine.worst_error > TARGET_ROW_ERROR:
+            row_misses.append(f"{name}: worst row {log2_text(engine.worst_error)}, {100 * engine.share_over_target:.2f}% of rows above 2^-9")
     await env.finish()
+    if not targets_apply(bench.build):
+        bench.log.info("the accuracy targets belong to the default build, so this build's figures are reported only")
+    assert not failures, "; ".join(failures + row_misses)
+    assert not row_misses, f"{ROW_TARGET_ONLY}: " + "; ".join(row_misses)
 
 
 @pytest.mark.sim
-def test_targets():
-    run_cocotb("test_targets", DEFAULT_BUILD, seed=1)
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_targets(config, case):
+    run_cocotb("test_targets", config, testcase=case)

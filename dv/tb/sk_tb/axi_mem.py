@@ -187,6 +187,7 @@ class DelayRange:
     read: bool = True
     write: bool = True
     port: str | None = None
+    hold: object = None
 
 
 @dataclass
@@ -206,6 +207,7 @@ class _ReadBurst:
     txn: Transaction
     ready_cycle: int
     beat: int = 0
+    holds: list = field(default_factory=list)
 
 
 @dataclass
@@ -384,7 +386,8 @@ class AxiReadPort(_Port):
         if self.config.latency_jitter:
             delay += self.rng.randint(0, self.config.latency_jitter)
         self.system.check_freed(self, txn)
-        self.queues.setdefault(ident, deque()).append(_ReadBurst(txn, cycle + delay))
+        holds = self.system.holds(self.name, "read", txn.addr, txn.end_addr)
+        self.queues.setdefault(ident, deque()).append(_ReadBurst(txn, cycle + delay, holds=holds))
         self.outstanding += 1
         self.log.append(txn)
         self.system.logger.debug("%s accepted %s", self.name, txn)
@@ -405,7 +408,7 @@ class AxiReadPort(_Port):
         self._beat_out = None
 
     def _eligible(self, cycle):
-        return [queue[0] for queue in self.queues.values() if queue and queue[0].ready_cycle <= cycle]
+        return [queue[0] for queue in self.queues.values() if queue and queue[0].ready_cycle <= cycle and not any(hold(cycle) for hold in queue[0].holds)]
 
     def _plan(self, cycle):
         config = self.config
@@ -732,9 +735,13 @@ class AxiMemorySystem:
                 raise AttributeError(f"WritePortConfig has no setting {key}")
             setattr(self.w.config, key, value)
 
-    def add_delay(self, start, length, cycles, read=True, write=True, port=None):
-        """Add cycles of latency to every burst that touches [start, start + length)."""
-        entry = DelayRange(start, start + length, cycles, read, write, port)
+    def add_delay(self, start, length, cycles, read=True, write=True, port=None, hold=None):
+        """Add cycles of latency to every burst that touches [start, start + length).
+
+        hold, if given, is called with the cycle number, and the read data of such a
+        burst waits, on top of the cycles, for as long as it returns True.
+        """
+        entry = DelayRange(start, start + length, cycles, read, write, port, hold)
         self.delays.append(entry)
         return entry
 
@@ -751,6 +758,18 @@ class AxiMemorySystem:
             if start < entry.end and entry.start < end:
                 extra = max(extra, entry.cycles)
         return extra
+
+    def holds(self, port, kind, start, end):
+        """Hold conditions of the delays that apply to a new burst."""
+        found = []
+        for entry in self.delays:
+            if entry.hold is None or (entry.port is not None and entry.port != port):
+                continue
+            if (kind == "read" and not entry.read) or (kind == "write" and not entry.write):
+                continue
+            if start < entry.end and entry.start < end:
+                found.append(entry.hold)
+        return found
 
     def hold_writes(self, ids, data=True, responses=False):
         """Hold W beats (data) or B responses (responses) of the given write IDs until released."""

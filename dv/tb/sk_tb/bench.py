@@ -368,6 +368,11 @@ class Bench:
         assert first_read > last_b, f"{job.label} read its Q at cycle {first_read}, before the B of {what} at cycle {last_b}"
 
 
+def targets_apply(build):
+    """True on the default build, the one the requirements' throughput targets are stated for."""
+    return build == BuildParams()
+
+
 def raw_descriptor(opcode, tag, words=()):
     """Descriptor bytes with the opcode in word 0, the tag in word 1 and further words after them."""
     data = bytearray(DESCRIPTOR_BYTES)

@@ -1,5 +1,6 @@
 """Verilator builds and cocotb runs of sk_top."""
 
+import ast
 import fcntl
 import hashlib
 import os
@@ -19,6 +20,8 @@ SIMULATION_LISTS = (Path("ram") / "sim" / "sim.f",)
 TIMESCALE = ("1ns", "1ps")
 DEFAULT_JOBS = 2
 DEFAULT_SIM_TIMEOUT = 3600
+DEFAULT_SEED = 1
+DEFAULT_OPT_FAST = "-Os"
 
 for folder in TB_DIRS:
     if str(folder) not in sys.path:
@@ -58,6 +61,8 @@ class BuildConfig:
 DEFAULT_BUILD = BuildConfig()
 SMALL_BUILD = BuildConfig(lanes=64, max_head_dim=64, max_bursts=1, btc_entries=16, filelist="build_small.f")
 
+SHIPPED_BUILDS = {"default": DEFAULT_BUILD, "small": SMALL_BUILD}
+
 # One parameter moved from the default at a time, covering each range
 SWEEP_BUILDS = (
     BuildConfig(lanes=64),
@@ -89,6 +94,47 @@ def build_root():
 
 def build_jobs():
     return int(os.environ.get("SK_BUILD_JOBS", DEFAULT_JOBS))
+
+
+def opt_fast():
+    """Compiler optimization of the Verilated model's fast path (Verilator's OPT_FAST)."""
+    return os.environ.get("SK_OPT_FAST", DEFAULT_OPT_FAST)
+
+
+def default_seed():
+    return int(os.environ.get("SK_SEED", DEFAULT_SEED))
+
+
+def cocotb_tests(test_file):
+    """Names of the cocotb tests in a test file, in file order, read without importing it."""
+    tree = ast.parse(Path(test_file).read_text())
+    names = []
+    for node in tree.body:
+        if not isinstance(node, ast.AsyncFunctionDef):
+            continue
+        for decorator in node.decorator_list:
+            target = decorator.func if isinstance(decorator, ast.Call) else decorator
+            if ast.unparse(target) in ("cocotb.test", "test"):
+                names.append(node.name)
+                break
+    return names
+
+
+def sim_cases(test_file, builds=("default", "small"), only=None):
+    """One pytest parameter (build, cocotb test) per cocotb test of test_file and build.
+
+    only maps a build name to the tests that run on it, when not every test does.
+    """
+    import pytest
+
+    names = cocotb_tests(test_file)
+    if not names:
+        raise BuildError(f"{test_file} has no cocotb test")
+    cases = []
+    for build_name in builds:
+        wanted = names if only is None or build_name not in only else [name for name in names if name in only[build_name]]
+        cases += [pytest.param(SHIPPED_BUILDS[build_name], name, id=f"{build_name}-{name}") for name in wanted]
+    return cases
 
 
 def log(message):
@@ -244,7 +290,7 @@ def _tool_versions():
 
 def _fingerprint(config, sources, args, waves):
     digest = hashlib.sha256()
-    digest.update(repr((config, args, waves, sorted(sources.defines.items()), TIMESCALE, _tool_versions())).encode())
+    digest.update(repr((config, args, opt_fast(), waves, sorted(sources.defines.items()), TIMESCALE, _tool_versions())).encode())
     for path in sources.control_files + sources.sources + sorted(sources.includes):
         digest.update(str(path).encode())
         if path.is_file():
@@ -292,11 +338,15 @@ def build(config=DEFAULT_BUILD, waves=False, checkers=True):
             log(f"SK_KEEP_BUILD=1: reusing build {folder} although its sources changed")
             return folder
 
-        log(f"building {config.name} from {len(sources.sources)} sources into {folder} ({jobs} jobs)")
+        log(f"building {config.name} from {len(sources.sources)} sources into {folder} ({jobs} jobs, OPT_FAST={opt_fast()})")
         started = time.monotonic()
         stamp.unlink(missing_ok=True)
         cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs
         runner = cocotb_runner.get_runner("verilator")
+
+        # Pass OPT_FAST as a make command-line variable, because Vtop.mk sets it after the environment
+        make_flags = os.environ.get("MAKEFLAGS")
+        os.environ["MAKEFLAGS"] = f"{make_flags or ''} OPT_FAST={opt_fast()}".strip()
         try:
             runner.build(
                 sources=sources.control_files + sources.sources,
@@ -313,6 +363,11 @@ def build(config=DEFAULT_BUILD, waves=False, checkers=True):
         except (RuntimeError, SystemExit) as error:
             tail = _tail(folder / "build.log")
             raise BuildError(f"Verilator build of {config.name} failed: {error}\n{tail}") from None
+        finally:
+            if make_flags is None:
+                os.environ.pop("MAKEFLAGS", None)
+            else:
+                os.environ["MAKEFLAGS"] = make_flags
         stamp.write_text(key)
         log(f"built {config.name} in {time.monotonic() - started:.0f} s")
     return folder
@@ -334,10 +389,14 @@ def _timed_runner(seconds):
     return TimedVerilator()
 
 
-def run_cocotb(test_module, config=DEFAULT_BUILD, testcase=None, seed=1, plusargs=(), waves=False, timeout=None, checkers=True):
-    """Run the cocotb tests of test_module (a module name or a list) against the build for config; fail unless every test passed."""
+def run_cocotb(test_module, config=DEFAULT_BUILD, testcase=None, seed=None, plusargs=(), waves=False, timeout=None, checkers=True):
+    """Run the cocotb tests of test_module (a module name or a list) against the build for config; fail unless every test passed.
+
+    The seed is SK_SEED, or 1, unless given.
+    """
     from cocotb_tools.check_results import get_results
 
+    seed = default_seed() if seed is None else seed
     folder = build(config, waves=waves, checkers=checkers)
     modules = [test_module] if isinstance(test_module, str) else list(test_module)
     label = "+".join(modules) if testcase is None else f"{'+'.join(modules)}.{testcase}"
@@ -345,6 +404,7 @@ def run_cocotb(test_module, config=DEFAULT_BUILD, testcase=None, seed=1, plusarg
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
     results.unlink(missing_ok=True)
+    sim_log = test_dir / "sim.log"
     seconds = int(timeout or os.environ.get("SK_SIM_TIMEOUT", DEFAULT_SIM_TIMEOUT))
 
     # Start every run from random flop and memory contents
@@ -372,23 +432,61 @@ def run_cocotb(test_module, config=DEFAULT_BUILD, testcase=None, seed=1, plusarg
             results_xml=str(results),
             waves=waves,
             timescale=TIMESCALE,
+            log_file=sim_log,
         )
     except SystemExit as error:
         exit_code = error.code if isinstance(error.code, int) else 1
     except RuntimeError:
         exit_code = 1
+    collect_figures(sim_log, f"{label} on {config.name} seed {seed}")
     try:
         tests, failed = get_results(results)
     except RuntimeError as error:
-        raise AssertionError(f"{label}: simulator exit code {exit_code} (124 is the {seconds} s time-out), {error}") from None
+        raise AssertionError(f"{label}: simulator exit code {exit_code} (124 is the {seconds} s time-out), {error}\n{_tail(sim_log)}") from None
     log(f"{label}: {tests - failed} passed, {failed} failed in {time.monotonic() - started:.0f} s")
     if tests == 0:
         raise AssertionError(f"{label}: no cocotb test ran")
+    if isinstance(testcase, str) and tests != len(testcase.split(",")):
+        raise AssertionError(f"{label}: {tests} cocotb tests ran for {testcase}")
     if failed:
-        raise AssertionError(f"{label}: {failed} of {tests} cocotb tests failed, see {test_dir}")
+        reasons = "\n".join(failure_messages(results))
+        raise AssertionError(f"{label}: {failed} of {tests} cocotb tests failed, see {test_dir}\n{reasons}")
     if exit_code:
         raise AssertionError(f"{label}: simulator exit code {exit_code}")
     return results
+
+
+def _commit():
+    result = subprocess.run(["git", "-C", str(REPO_ROOT), "rev-parse", "--short", "HEAD"], capture_output=True, text=True, check=False)
+    dirty = subprocess.run(["git", "-C", str(REPO_ROOT), "status", "--porcelain", "--untracked-files=no"], capture_output=True, text=True, check=False)
+    commit = result.stdout.strip() or "unknown"
+    return commit + ("+changes" if dirty.stdout.strip() else "")
+
+
+def collect_figures(sim_log, source):
+    """Print the FIGURE lines of a run and add them to figures.txt in the build root."""
+    if not sim_log.is_file():
+        return []
+    lines = [line[line.index("FIGURE:") :].strip() for line in sim_log.read_text(errors="replace").splitlines() if line.startswith("FIGURE:")]
+    if lines:
+        stamp = time.strftime("%Y-%m-%d %H:%M")
+        text = "".join(f"{line} [{source}, commit {_commit()}, {stamp}]\n" for line in lines)
+        print(text, end="", flush=True)
+        with open(build_root() / "figures.txt", "a") as handle:
+            handle.write(text)
+    return lines
+
+
+def failure_messages(results):
+    """Failure and error messages of a cocotb results file, one line each."""
+    from xml.etree import ElementTree
+
+    lines = []
+    for element in ElementTree.parse(results).getroot().iter():
+        if element.tag in ("failure", "error"):
+            text = element.get("message") or (element.text or "").strip().splitlines()[-1:]
+            lines.append(text if isinstance(text, str) else "".join(text))
+    return lines
 
 
 def plusarg_int(name, default):
@@ -397,3 +495,15 @@ def plusarg_int(name, default):
 
     value = cocotb.plusargs.get(name)
     return default if value is None else int(value)
+
+
+def main(names):
+    """Build the named shipped builds, so that test items find them ready."""
+    for name in names or SHIPPED_BUILDS:
+        if name not in SHIPPED_BUILDS:
+            raise SystemExit(f"unknown build {name}, expected one of {', '.join(SHIPPED_BUILDS)}")
+        build(SHIPPED_BUILDS[name])
+
+
+if __name__ == "__main__":
+    main(sys.argv[1:])
