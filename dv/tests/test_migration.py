@@ -105,10 +105,13 @@ async def migration_target(dut):
     env, bench = await start_bench(dut, frame_configs=(config,), read_config=streaming_read_config(), write_config=writes, enable=False)
     await bench.program_slot(0, config)
     rng = np.random.default_rng(211)
+
+    # Run a quarter of the context on builds that only report
+    context = 1024 if targets_apply(bench.build) else 256
     seqs = []
     for number in range(8):
         seq = bench.host.new_sequence(number, config)
-        bench.host.fill_random(seq, 1024, rng)
+        bench.host.fill_random(seq, context, rng)
         seqs.append(seq)
     queries = [bench.query(rng, 0, 1) for _ in seqs]
 
@@ -118,7 +121,7 @@ async def migration_target(dut):
     moves = [Migration(bench, seq, block, MIGRATION_RING) for block in range(3, blocks, MIGRATION_STRIDE) for seq in seqs]
     moved, figures, queue, late = await decode_run(bench, seqs, queries, "with migration", moves)
 
-    label = f"decode D={config.head_dim} G=8 P=16, 1,024-token contexts, 8 sequences on 2 rings"
+    label = f"decode D={config.head_dim} G=8 P=16, {context:,}-token contexts, 8 sequences on 2 rings"
     figure(bench.log, f"read port utilization without migration, {label}: r0 {100 * plain_figures[0]:.1f}%, r1 {100 * plain_figures[1]:.1f}%")
     figure(
         bench.log,

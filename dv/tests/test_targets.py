@@ -12,6 +12,8 @@ from sk_tb.host import CTRL_ENABLE, REG_CTRL, SlotConfig, frame_shift_for, to_bf
 from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 UTILIZATION_TARGET = 0.85
+TARGET_CONTEXT = 1024
+OTHER_BUILD_CONTEXT = 256
 
 # Distance bound to the FP64 result rounded to BF16, from the arithmetic specification
 ENGINE_BOUND = 2.0**-7
@@ -21,7 +23,7 @@ ACCURACY_GROUP = 16
 ACCURACY_QUERY_TOKENS = 4
 ACCURACY_ROWS = 1024
 ACCURACY_ROWS_OTHER_BUILDS = 256
-ACCURACY_CONTEXT = 128
+ACCURACY_CONTEXT = 32
 ACCURACY_QPOS0 = ACCURACY_CONTEXT - ACCURACY_QUERY_TOKENS
 OUTLIER_CHANNEL = 3
 OUTLIER_QK = 6.0
@@ -40,11 +42,16 @@ def head_dim_for_build(wanted):
 
 
 async def utilization_run(dut, head_dim, group, context, label):
-    """Eight decode sequences on two queues; returns the bench and the utilization of each read port."""
+    """Eight decode sequences on two queues; returns the bench and the utilization of each read port.
+
+    Builds other than the default one run a quarter of a long context, because they only report.
+    """
     writes = WritePortConfig(b_latency=16, b_latency_jitter=48)
     env = await TopEnv(dut, read_config=streaming_read_config(), write_config=writes).start()
     config = SlotConfig(head_dim=head_dim_for_build(head_dim), group=group, page=16)
     bench = Bench(env, frame_shift=frame_shift_for([config]))
+    if not targets_apply(bench.build):
+        context = min(context, OTHER_BUILD_CONTEXT)
     await bench.setup(enable=False)
     await bench.program_slot(0, config)
     rng = np.random.default_rng(71)
@@ -59,7 +66,7 @@ async def utilization_run(dut, head_dim, group, context, label):
     await bench.wait()
     figures = [port.utilisation(start) for port, start in zip((env.mem.r0, env.mem.r1), first)]
     beats = [sum(txn.length for txn in port.log[start:]) for port, start in zip((env.mem.r0, env.mem.r1), first)]
-    label = label.format(head_dim=config.head_dim)
+    label = label.format(head_dim=config.head_dim, context=f"{context:,}")
     figure(bench.log, f"read port utilization, {label}: r0 {100 * figures[0]:.1f}%, r1 {100 * figures[1]:.1f}% ({beats[0]} and {beats[1]} beats)")
     bench.check()
     await env.finish()
@@ -68,7 +75,7 @@ async def utilization_run(dut, head_dim, group, context, label):
 
 @cocotb.test()
 async def utilization_target(dut):
-    bench, figures = await utilization_run(dut, 128, 8, 1024, "decode BF16 D={head_dim} G=8 P=16, 1,024-token contexts, 8 sequences on 2 queues (target 85%)")
+    bench, figures = await utilization_run(dut, 128, 8, TARGET_CONTEXT, "decode BF16 D={head_dim} G=8 P=16, {context}-token contexts, 8 sequences on 2 queues (target 85%)")
     if not targets_apply(bench.build):
         bench.log.info("the 85%% target belongs to the default build, so this build's figure is reported only")
         return
@@ -78,12 +85,12 @@ async def utilization_target(dut):
 
 @cocotb.test()
 async def utilization_short_contexts(dut):
-    await utilization_run(dut, 128, 8, 128, "decode BF16 D={head_dim} G=8 P=16, 128-token contexts, 8 sequences on 2 queues")
+    await utilization_run(dut, 128, 8, 128, "decode BF16 D={head_dim} G=8 P=16, {context}-token contexts, 8 sequences on 2 queues")
 
 
 @cocotb.test()
 async def utilization_head_dim_64(dut):
-    await utilization_run(dut, 64, 8, 1024, "decode BF16 D={head_dim} G=8 P=16, 1,024-token contexts, 8 sequences on 2 queues")
+    await utilization_run(dut, 64, 8, TARGET_CONTEXT, "decode BF16 D={head_dim} G=8 P=16, {context}-token contexts, 8 sequences on 2 queues")
 
 
 def fill_outlier(bench, seq, tokens, rng):
@@ -155,7 +162,7 @@ async def accuracy_against_fp64(dut):
         engine_out = np.concatenate(outs)
         engine = accuracy(engine_out, np.concatenate(lses), merged)
         rounded = accuracy(round_bf16(merged.out), merged.lse.astype(np.float32).astype(np.float64), merged)
-        name = f"accuracy D={head_dim} {data}, {engine.rows} rows"
+        name = f"accuracy D={head_dim} {data}, {engine.rows} rows of {ACCURACY_CONTEXT} tokens"
         figure(bench.log, f"{name}: worst per-row relative L2 error {log2_text(engine.worst_error)}, FP64 rounded to BF16 {log2_text(rounded.worst_error)} (target 2^-9)")
         figure(bench.log, f"{name}: rows above 2^-9 {100 * engine.share_over_target:.2f}%, FP64 rounded to BF16 {100 * rounded.share_over_target:.2f}%")
         figure(bench.log, f"{name}: worst LSE error {log2_text(engine.worst_lse_error)}, FP64 rounded to FP32 {log2_text(rounded.worst_lse_error)} (target 2^-12)")

@@ -21,7 +21,8 @@ TIMESCALE = ("1ns", "1ps")
 DEFAULT_JOBS = 2
 DEFAULT_SIM_TIMEOUT = 3600
 DEFAULT_SEED = 1
-DEFAULT_OPT_FAST = "-Os"
+DEFAULT_OPT_FAST = "-O1"
+DEFAULT_PUBLIC = "ports"
 
 for folder in TB_DIRS:
     if str(folder) not in sys.path:
@@ -268,6 +269,14 @@ def collect_sources(config, checkers=True):
     return sources
 
 
+def public_signals():
+    """Signals that cocotb can reach: the ports of sk_top (ports), or every signal (all, cocotb's default)."""
+    value = os.environ.get("SK_PUBLIC", DEFAULT_PUBLIC)
+    if value not in ("ports", "all"):
+        raise BuildError(f"SK_PUBLIC={value}, expected ports or all")
+    return value
+
+
 def build_args(jobs):
     return [
         "-Wall",
@@ -290,7 +299,8 @@ def _tool_versions():
 
 def _fingerprint(config, sources, args, waves):
     digest = hashlib.sha256()
-    digest.update(repr((config, args, opt_fast(), waves, sorted(sources.defines.items()), TIMESCALE, _tool_versions())).encode())
+    args = [arg for index, arg in enumerate(args) if arg != "--verilate-jobs" and (index == 0 or args[index - 1] != "--verilate-jobs")]
+    digest.update(repr((config, args, opt_fast(), public_signals(), waves, sorted(sources.defines.items()), TIMESCALE, _tool_versions())).encode())
     for path in sources.control_files + sources.sources + sorted(sources.includes):
         digest.update(str(path).encode())
         if path.is_file():
@@ -343,13 +353,17 @@ def build(config=DEFAULT_BUILD, waves=False, checkers=True):
         stamp.unlink(missing_ok=True)
         cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs
         runner = cocotb_runner.get_runner("verilator")
+        control_files = list(sources.control_files)
+        if public_signals() == "ports":
+            runner = _ports_only_runner()
+            control_files.append(_ports_control_file(folder))
 
         # Pass OPT_FAST as a make command-line variable, because Vtop.mk sets it after the environment
         make_flags = os.environ.get("MAKEFLAGS")
         os.environ["MAKEFLAGS"] = f"{make_flags or ''} OPT_FAST={opt_fast()}".strip()
         try:
             runner.build(
-                sources=sources.control_files + sources.sources,
+                sources=control_files + sources.sources,
                 includes=sources.includes,
                 defines=sources.defines,
                 parameters=config.parameters,
@@ -371,6 +385,25 @@ def build(config=DEFAULT_BUILD, waves=False, checkers=True):
         stamp.write_text(key)
         log(f"built {config.name} in {time.monotonic() - started:.0f} s")
     return folder
+
+
+def _ports_only_runner():
+    import cocotb_tools.runner as cocotb_runner
+
+    class PortsOnlyVerilator(cocotb_runner.Verilator):
+        def _build_command(self):
+            commands = super()._build_command()
+            commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+            return commands
+
+    return PortsOnlyVerilator()
+
+
+def _ports_control_file(folder):
+    """A control file that makes the ports of sk_top public, written into the build folder."""
+    path = folder / "sk_top_ports.vlt"
+    path.write_text(f'`verilator_config\npublic_flat_rw -module "{TOPLEVEL}" -var "*"\n')
+    return path
 
 
 def _tail(path, lines=40):
