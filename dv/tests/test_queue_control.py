@@ -451,16 +451,16 @@ async def disable_lets_dispatched_jobs_finish(dut):
     await bench.wait_dispatched(jobs[0])
     await env.apb.write(REG_CTRL, 0)
     heads = [await head(bench, queue) for queue in range(4)]
+    dispatched = [job for job in jobs if await bench.dispatched(job)]
 
     # Let dispatched jobs finish while HEAD stays put
-    await env.cycles(4 * QUIET_CYCLES)
+    await service_until(bench, lambda: all(job.record for job in dispatched), what="the records of the jobs dispatched before ENABLE was cleared")
+    await env.cycles(QUIET_CYCLES)
     await bench.collect()
     later = [await head(bench, queue) for queue in range(4)]
     problems = []
     if later != heads:
         problems.append(f"HEAD moved from {heads} to {later} with ENABLE clear")
-    dispatched = [job for job in jobs if await bench.dispatched(job)]
-    problems += [f"{job.label} was dispatched and has no record with ENABLE clear" for job in dispatched if job.record is None]
     problems += [f"{job.label} completed without being dispatched" for job in jobs if job not in dispatched and job.record is not None]
     problems += [f"{job.label} read its Q with ENABLE clear" for job in jobs if job not in dispatched and dispatched_by_q_read(bench, job)]
     if len(dispatched) == len(jobs):
