@@ -121,21 +121,14 @@ def cocotb_tests(test_file):
     return names
 
 
-def sim_cases(test_file, builds=("default", "small"), only=None):
-    """One pytest parameter (build, cocotb test) per cocotb test of test_file and build.
-
-    only maps a build name to the tests that run on it, when not every test does.
-    """
+def sim_cases(test_file, builds=("default", "small")):
+    """One pytest parameter (build, cocotb test) per cocotb test of test_file and build."""
     import pytest
 
     names = cocotb_tests(test_file)
     if not names:
         raise BuildError(f"{test_file} has no cocotb test")
-    cases = []
-    for build_name in builds:
-        wanted = names if only is None or build_name not in only else [name for name in names if name in only[build_name]]
-        cases += [pytest.param(SHIPPED_BUILDS[build_name], name, id=f"{build_name}-{name}") for name in wanted]
-    return cases
+    return [pytest.param(SHIPPED_BUILDS[build_name], name, id=f"{build_name}-{name}") for build_name in builds for name in names]
 
 
 def log(message):
@@ -388,6 +381,11 @@ def build(config=DEFAULT_BUILD, waves=False, checkers=True):
 
 
 def _ports_only_runner():
+    """cocotb's Verilator runner without --public-flat-rw.
+
+    Keeping every signal public stops Verilator from optimizing the model, which then runs
+    about ten times slower, and the testbench only drives and samples the ports of sk_top.
+    """
     import cocotb_tools.runner as cocotb_runner
 
     class PortsOnlyVerilator(cocotb_runner.Verilator):
