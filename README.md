@@ -53,7 +53,7 @@ bash .ci/run
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and the smallest build, checkers included |
 | `make elab` | Yosys `read_slang` on both builds: no unwaived latch, combinational loop, undriven or multiply driven net |
-| `make test` | every unit, model and top-level test (`pytest dv`), in parallel by file |
+| `make test` | every unit, model and top-level test (`pytest dv`), in parallel, one item per cocotb case |
 | `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.csv`, each applied to a copy and run against its test |
 | `make model` | the Murphi models (outside CI; installs nothing, needs Debian's `rumur`) |
 
@@ -66,7 +66,7 @@ Every figure below was measured by the top-level tests that `make test` runs (`d
 | Measurement | Target | Measured |
 |---|---|---|
 | Read port utilization, decode BF16, D=128, G=8, P=16, 1,024-token contexts, 8 sequences on 2 queues | at least 85% per port | 97.4% (port 0), 97.3% (port 1) |
-| The same run with one page in 16 migrated and invalidated on a third ring | at least 75%, outputs bit-identical | 79.9% and 88.7% on the landed design (`dv/tests/test_fence.py`); an earlier build gave 81.3% and 90.3% with all 48 attention jobs matching the model bit for bit |
+| The same run with one page in 16 migrated and invalidated on a third ring | at least 75%, outputs bit-identical | 79.9% and 88.7% on the landed design (`dv/tests/test_migration.py`); an earlier build gave 81.3% and 90.3% with all 48 attention jobs matching the model bit for bit |
 | The same decode with 128-token contexts | reported | 68.1% and 68.8% |
 | The same decode at D=64, G=8 | reported | 84.9% and 85.3% |
 | LSE error against FP64, D=64/128/256, Gaussian and outlier-channel data | at most 2^-12 | worst 2^-17.7 |
