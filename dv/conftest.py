@@ -6,7 +6,6 @@ import pytest
 
 KNOWN_ISSUES = Path(__file__).with_name("known_issues.txt")
 TOP_TESTS = Path(__file__).with_name("tests")
-UNIT_TESTS = Path(__file__).with_name("units")
 
 # Cases that run longest go out to the workers first
 LONG_CASES = (
@@ -38,23 +37,36 @@ def read_known_issues(path=KNOWN_ISSUES):
 
 
 def rank(item):
-    """Sort key: long cases first, then the other top-level cases, then unit and model tests."""
+    """Sort key: long cases first, then unit testbench files, which run whole on one worker, then the rest."""
     name = item.nodeid.split("/")[-1]
     if name in LONG_CASES:
         return (0, LONG_CASES.index(name))
-    if TOP_TESTS in Path(item.path).parents and item.get_closest_marker("sim"):
+    if item.nodeid.startswith("dv/units/"):
         return (1, 0)
-    return (2, 0)
+    if TOP_TESTS in Path(item.path).parents and item.get_closest_marker("sim"):
+        return (2, 0)
+    return (3, 0)
+
+
+def pytest_xdist_make_scheduler(config, log):
+    """Send each unit testbench file to one worker, because its build is not shared, and every other item alone.
+
+    pytest-xdist 3.8 cannot group by mark under pytest 9, which names items differently.
+    """
+    from xdist.scheduler import LoadScopeScheduling
+
+    class UnitFileScheduling(LoadScopeScheduling):
+        def _split_scope(self, nodeid):
+            path = nodeid.split("::", 1)[0]
+            return path if path.startswith("dv/units/") else nodeid
+
+    return UnitFileScheduling(config, log)
 
 
 @pytest.hookimpl(tryfirst=True)
 def pytest_collection_modifyitems(config, items):
     issues = read_known_issues()
     for item in items:
-        # Keep each unit testbench file on one worker, because its build is not shared
-        if UNIT_TESTS in Path(item.path).parents:
-            item.add_marker(pytest.mark.xdist_group(str(Path(item.path).relative_to(UNIT_TESTS))))
-
         # Expect listed failures strictly, so that a fixed case fails the run until it is delisted
         if item.nodeid in issues:
             reason, text = issues[item.nodeid]
