@@ -22,66 +22,104 @@ Samarkand-PAE is a paged-attention engine for large-language-model inference, wr
 |---|---|
 | `doc/interface.rst` | ports, registers, descriptors, records, block tables, page formats, job semantics, ordering, host procedures, reset, targets |
 | `doc/arithmetic.rst` | the exact arithmetic (FP32 rules, trees, exp2, log2, reciprocal, FP8, attention datapath) |
-| `doc/microarchitecture.rst` | the units as built, internal interfaces, pipelines, RAMs |
-| `doc/fence_model.rst` | the Murphi models of the translation and invalidation protocol and of the walker pipeline |
+| `doc/microarchitecture.rst` | the units as built, internal interfaces, pipelines, RAMs (with the generated `doc/ram_inventory.rst`) |
+| `doc/verification.rst` | the random mix test and the parameter sweeps |
+| `doc/formal.rst` | the SymbiYosys proofs and the mutant runs |
+| `doc/fence_model.rst` | the Murphi models of the translation and invalidation protocol and of the walker pipeline, and the walker proof |
+| `doc/synthesis.rst` | synthesis, constraints, layout flow and their results |
 | `doc/design_review.rst` | design-review findings, fixes and covering tests |
 | `sw/sk_regs.h` | C register and structure definitions |
 
 ## Features
 
-Every unit of the architecture is built and integrated in `sk_top`:
+Every unit of the architecture is built and integrated in `sk_top`. Each feature below is exercised by the named top-level tests (`dv/tests`), on the default and the smallest build, and by the random mix (`test_mix.py`).
 
-- Four descriptor rings with doorbells, weighted round-robin dispatch, pause, drain and abort, and a completion ring with records and an interrupt. Attention, copy, compress, invalidate-by-sequence and invalidate-all commands.
-- Eight configuration slots with shadow registers, commit and a generation check at dispatch.
-- A 4-way block-table cache (256 entries by default) with four walks in flight, merging, fill of valid entries only, a second walk before an invalid translation fails, and an invalidation fence counted per epoch.
-- Two AXI4 read masters with up to eight 64-beat KV bursts in flight per port, a reorder buffer per port, translation look-ahead across pages and jobs, and in-order control and copy reads.
-- Page decoders for BF16, FP8 E4M3 and the lossless compressed BF16 format (32 Rice-coded lane substreams), 32 elements per cycle, with range zeroing and forwarded new rows.
-- Score array, online softmax and value array at 512 MACs per cycle (LANES=512) with FP32 accumulation and the arithmetic of `doc/arithmetic.rst`, causal, sliding-window and range masks.
-- Finalize with reciprocal, BF16 rounding and log-sum-exp, and one AXI4 write master shared by outputs, records, appended rows and copy output.
-- Append of up to 16 new K/V rows per job (BF16, or quantized to FP8), seen by the job itself and by every later job on the sequence; page copy and compress (with raw fallback).
-- Build parameters LANES (64 to 512), MAX_HEAD_DIM, MAX_BURSTS and BTC_ENTRIES; every build gives bit-identical results.
+| Feature | Top-level tests |
+|---|---|
+| Four descriptor rings with doorbells, weighted round-robin dispatch and a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`) |
+| Pause, drain, abort and disable per ring, abort with bursts in flight | `test_queue_control.py` |
+| Eight configuration slots with shadow registers, commit and the generation check at dispatch | `test_registers.py` (`commit_and_generation`), `test_queues.py` (`stale_slot_generation`) |
+| Bad-descriptor, bus-error and failure statuses, each job completed once | `test_queues.py` (`bad_descriptors`), `test_queue_control.py` (`failures_with_new_rows`), `test_memory.py` |
+| Block-table cache (4-way, 256 entries by default, four walks in flight), invalidate-by-sequence and invalidate-all with the fence | `test_invalidation.py`, `test_migration.py` |
+| Two AXI4 read masters with up to eight 64-beat KV bursts per port, reorder buffers, look-ahead across pages and jobs | `test_memory.py`, `test_targets.py` (`utilization_target`) |
+| BF16, FP8 E4M3 and losslessly compressed BF16 pages (32 Rice-coded lanes), 32 elements per cycle per port | `test_decode.py`, `test_formats.py` |
+| Decode and chunked prefill with causal, sliding-window and range masks, fully masked rows, empty and partial ranges | `test_decode.py`, `test_ranges.py`, `test_attention_smoke.py` |
+| Append of up to 16 new K/V rows per job, seen by the job and by every later job on the sequence | `test_append.py`, `test_ordering.py` |
+| Page copy and compress (with raw fallback) for copy-on-write and live migration | `test_copy.py`, `test_formats.py` (`compress_command`), `test_migration.py` |
+| Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | every attention test; `test_targets.py` (`accuracy_against_fp64`) |
+| Reset in mid-traffic and access in the first cycle after reset | `test_memory.py` (`reset_in_mid_traffic`, `doorbell_in_first_cycle_after_reset`), `test_registers.py` (`access_in_first_cycle_after_reset`) |
+| Build parameters LANES (64 to 512), MAX_HEAD_DIM, MAX_BURSTS and BTC_ENTRIES with bit-identical results | `test_sweep.py` (`make sweep`) |
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys 0.69 with `read_slang`, Verible, Python 3.11 with cocotb 2.1, cocotbext-axi, cocotbext-apb, NumPy, ml-dtypes, pytest and pytest-xdist. `.ci/run` installs the Python packages and runs the checks that continuous integration runs:
+You need Verilator 5.052, slang, Yosys 0.69 with `read_slang`, Verible, SymbiYosys with yices and abc, eqy, and Python 3.11 with cocotb 2.1, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, NumPy, ml-dtypes, pytest and pytest-xdist. Synthesis and layout need OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs the packages and runs the checks that continuous integration runs:
 
 ```
 bash .ci/run
 ```
 
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the default and the smallest build, checkers included |
-| `make elab` | Yosys `read_slang` on both builds: no unwaived latch, combinational loop, undriven or multiply driven net |
-| `make test` | every unit, model and top-level test (`pytest dv`), in parallel, one item per cocotb case |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.csv`, each applied to a copy and run against its test |
-| `make model` | the Murphi models (outside CI; installs nothing, needs Debian's `rumur`) |
+| Target | In CI | What it does |
+|---|---|---|
+| `make lint` | yes | Verilator `-Wall` and slang on the default and the smallest build and on ten sweep points, checkers included |
+| `make test` | yes | every unit, model and top-level test (`pytest dv`), one item per cocotb case, known issues as strict expected failures |
+| `make elab` | yes | Yosys `read_slang` on both builds and the sweep points: no unwaived latch, combinational loop, undriven or multiply driven net |
+| `make formal` | yes | the SymbiYosys proofs of `dv/formal` |
+| `make mutants` | yes | the mutants of `dv/mutants/mutants.csv` whose recorded run times fit the CI budget, and every cited equivalence proof (`MUTANT_BUDGET=` runs every row) |
+| `make targets` | no | the target measurements alone, on the default build |
+| `make regress SEEDS=N` | no | N seeds of the random mix, with the count of passing and failing seeds |
+| `make sweep` | no | every sweep point, compared with the default build and the model |
+| `make model` | no | the Murphi models (needs Debian's `rumur`) |
+| `make synth-units`, `make synth` | no | synthesis and timing of each unit and cell, and of `sk_top`, on ASAP7 |
+| `make layout` | no | place and route of the reduced `sk_top` with the stock flow, and its report |
 
 The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16).
 
 ## Measured results
 
-Every figure below was measured by the top-level tests that `make test` runs (`dv/tests/test_targets.py`, `dv/tests/test_migration.py` and `dv/tests/test_invalidation.py` print them as `FIGURE:` lines), on the default build with 180-cycle memory latency and reordering across IDs. They come from runs on the design shortly before its last fixes (late kill, append fence, idle status, compressed decoding). The full `make test` has not yet been completed on the landed design.
+The target figures were measured by `make test` on commit 93c9180 (the RTL of the current main) on 2026-12-20, seed 1, on the default build with 180-cycle memory latency and reordering across IDs. `dv/tests/test_targets.py`, `dv/tests/test_migration.py` and `dv/tests/test_invalidation.py` print them as `FIGURE:` lines, and `make targets` repeats them.
 
 | Measurement | Target | Measured |
 |---|---|---|
-| Read port utilization, decode BF16, D=128, G=8, P=16, 1,024-token contexts, 8 sequences on 2 queues | at least 85% per port | 97.4% (port 0), 97.3% (port 1) |
-| The same run with one page in 16 migrated and invalidated on a third ring | at least 75%, outputs bit-identical | 79.9% and 88.7% on the landed design (`dv/tests/test_migration.py`); an earlier build gave 81.3% and 90.3% with all 48 attention jobs matching the model bit for bit |
-| The same decode with 128-token contexts | reported | 68.1% and 68.8% |
-| The same decode at D=64, G=8 | reported | 84.9% and 85.3% |
-| LSE error against FP64, D=64/128/256, Gaussian and outlier-channel data | at most 2^-12 | worst 2^-17.7 |
-| Per-row relative L2 error against FP64 | at most 2^-9 | worst 2^-8.41, missed (see Known issues) |
-| Distance to the FP64 result rounded to BF16 | at most 2^-7 (`doc/arithmetic.rst`) | worst 2^-9.3 |
-| Fence latency under load, descriptor to record | reported | 13 to 835 cycles during the migration run |
+| Read port utilization, decode BF16, D=128, G=8, P=16, 1,024-token contexts, 8 sequences on 2 queues | at least 85% per port | 98.1% (port 0), 98.0% (port 1) |
+| The same run with one page in 16 migrated and invalidated | at least 75%, outputs bit-identical | 83.7% and 92.9%, outputs bit-identical to the run without migration (97.9% and 97.8%) |
+| The same decode with 128-token contexts | reported | 68.0% and 68.7% |
+| The same decode at D=64, G=8 | reported | 85.6% and 86.1% |
+| Fence latency during the migration run, descriptor to record | reported | 26 to 999 cycles |
+| LSE error against FP64, 1,024 rows per head dimension and data kind | at most 2^-12 | worst 2^-17.5 to 2^-17.9 |
+| Per-row relative L2 error against FP64, worst row at D=64 / 128 / 256, Gaussian data | at most 2^-9 | 2^-8.77 / 2^-8.92 / 2^-9.01 (missed, see Known issues) |
+| The same, data with an outlier channel | at most 2^-9 | 2^-8.07 / 2^-8.09 / 2^-8.27 (missed) |
+| Rows above 2^-9, Gaussian / outlier channel, D=64 / 128 / 256 | reported | 5.76% / 1.27% / 0%, 18.85% / 15.72% / 13.18% |
 
-The Murphi models (`make model`, outside CI) explore 3.8 million states of the fence message model in about a minute and 2.7 million states of the walker pipeline model in about 20 seconds.
+In every accuracy case the engine's worst rows are those of the FP64 result rounded to BF16 on the same inputs, which the test prints beside each figure.
+
+Synthesis runs (`syn/run.sh`, the unit step of `make synth-units`) are taken before placement at the slow corner (WC) against 2,780 ps. `doc/synthesis.rst` has the table of the arithmetic cells, `sk_regs` and `sk_queue_mgr` with their commits. Every arithmetic cell meets setup with at least 600 ps of slack (`sk_fp32_add_tree` has the least, 600.3 ps on the RTL of 8977bbf). The other unit runs gave these worst setup slacks:
+
+| Design | Parameters | RTL | Worst setup slack |
+|---|---|---|---|
+| `sk_regs` | default | 3ff1482 | 1,675.4 ps |
+| `sk_queue_mgr` | default | before 8977bbf | 973.4 ps |
+| `sk_bt_walker` | 256 entries | 8ecc076 (unchanged since) | 1,117.5 ps |
+| `sk_kv_fetch` | 8 bursts | 8ecc076 (unchanged since) | 1,308.0 ps |
+| `sk_qo_store` | default | 8ecc076 (unchanged since) | 1,630.1 ps |
+| `sk_page_decoder` (with the compressed decoder) | default | b64cb37 | 1,047.4 ps |
+| `sk_append_copy` (with the compressor) | default | 8ecc076 | 394.5 ps, hold -14.1 ps at BC before placement |
+| `sk_score_array` | LANES=128 | c449887 without its per-row K valids | 993.6 ps |
+| `sk_softmax` | LANES=512 | 9bfe059 | -22.3 ps (missed, see Known issues) |
+
+`make formal` proves 15 properties (FIFOs, arbiters, walker fence, reorder-buffer regions, job table, tile credits, and the RTL walker's translation property), listed with their depths in `doc/formal.rst`. `make mutants` over the whole table on 53f7b59 (2026-12-20): 96 mutants, 83 killed, 4 shown equivalent by proof, 9 survivors. `make model` explores 3.8 million states of the fence message model in 113 s and 2.7 million states of the walker pipeline model in 46 s.
 
 ## Known issues
 
-- Top-level tests listed in `dv/known_issues.txt` failed on the design before the last fixes, or were not re-run on the landed design, and run as expected failures. Open design fault among them: a D=64, P=64 attention job on compressed pages completed with decode error (`test_formats`).
-- The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6). Rows above 2^-9: 4.7% (D=64), 6.3% (D=128) and 0% (D=256) on Gaussian data, 14% to 23% with an outlier channel; worst row 2^-8.41. The engine's own error stays within one BF16 unit of the rounded FP64 result.
-- Three mutants of `dv/mutants/mutants.csv` survive their unit tests and have no killing test yet (rows 1, 26 and 36, marked as known issues there). `make mutants` reports them on every run.
-- Synthesis and static timing of the units and of the whole design (`make synth-units`, `make synth`) have not been run to completion, so the 360 MHz figure is not yet measured. Coverage, formal proofs and place-and-route are not set up.
-- The RAM wrapper picks the macro shape that wastes the fewest bits, which maps some buffers onto many small macros (288 fakeregfile 32x46 at the default build). Layout will need a shape rule that also weighs the macro count.
-- The walker pipeline Murphi model follows the architecture's single-cycle fill; the RTL installs a walked line over several free cycles through the lookup pipeline. That difference is covered by the walker unit tests only.
-- `make test` takes well over the ten-minute aim (about an hour on 8 cores), mostly for Verilator builds of the 512-lane design.
+- The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the rounded FP64 result. `test_targets[default-accuracy_against_fp64]` is the one entry of `dv/known_issues.txt`.
+- `sk_softmax` at LANES=512 misses setup by 22.3 ps before placement (one attempt). The path runs from `active` through the issue group select to the 64 score-bank read-address pins, an unbuffered net. Registering the bank read address would fix it at one cycle more of sigma latency.
+- Synthesis is incomplete. `sk_top` has not been synthesized at any size (the smallest build was still in generic optimization after 130 minutes on a loaded machine). The score and value arrays have no LANES=512 run, the value array has no figure, `sk_finalize` and `sk_comp_decoder` on their own have none for the current RTL, and the rows in `doc/synthesis.rst` are stale against the current `syn/config.mk`. The 360 MHz clock is therefore not yet shown for the whole block.
+- Layout: only `sk_fp32_add` has been laid out (WC 593.1 ps setup and 6.5 ps hold, BC 1,475.0 ps and 9.8 ps, no router DRC). `make layout` of `sk_top` has not been run.
+- The RAM wrappers still choose the macro shape that wastes the fewest bits: 384 macros at the default build (288 fakeregfile 32x46) and 248 at the smallest, which will make the floorplan of the top hard. A rule weighing macro area and count cuts these to 178 and 130 but is not yet in the design.
+- No functional or line coverage is collected yet (`make coverage` does not exist).
+- Nine mutants (rows 69, 80, 90, 94, 96, 98, 100, 109 and 119) survive their unit tests with no killing test or equivalence proof, and the top-level selection has not been run for survivors. Row 90 looks equivalent (its reset value is never read) but has no proof.
+- Formal limits: the RTL walker's translation property is bounded at depth 18, the reorder buffer is proved at MAX_BURSTS=2 only, and the job-table proof shows at most one completion per job and no lost completion, but not that every job completes.
+- The simulation sweep has run only the LANES=64 point and the smallest build (both bit-identical to the default build and the model); the other nine points have not been simulated. `make sweep` takes about two hours on 8 cores.
+- The random mix runs seeds 1 and 2 on both builds in CI, with short seeds (14 to 35 descriptors). It injects bus errors only on KV reads of one page and on output writes, never resets in mid-traffic, never fills the completion ring and does not check the record's cycle count, and it checks an abort's bystanders against the model, not against a rerun without the abort.
+- The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
+- A probe that released reset on a clock edge tripped the `sk_reg_slice_chk` assertion in the fetch engine. It was not investigated.
+- `.ci/run` runs longer than the 30-minute aim on 8 cores, mostly for the 512-lane Verilator build, the sweep-point lint and elaboration, the proofs and the mutants.
