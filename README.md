@@ -76,7 +76,7 @@ The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, 
 
 ## Measured results
 
-The target figures were measured by `make test` on commit 93c9180 (the RTL of the current main) on 2026-12-20, seed 1, on the default build with 180-cycle memory latency and reordering across IDs. `dv/tests/test_targets.py`, `dv/tests/test_migration.py` and `dv/tests/test_invalidation.py` print them as `FIGURE:` lines, and `make targets` repeats them.
+The target figures were measured by `make test` in `.ci/run` on commit 09d310a (the RTL of the current main) on 2026-12-20, seed 1, on the default build with 180-cycle memory latency and reordering across IDs. `dv/tests/test_targets.py`, `dv/tests/test_migration.py` and `dv/tests/test_invalidation.py` print them as `FIGURE:` lines, and `make targets` repeats them.
 
 | Measurement | Target | Measured |
 |---|---|---|
@@ -84,7 +84,7 @@ The target figures were measured by `make test` on commit 93c9180 (the RTL of th
 | The same run with one page in 16 migrated and invalidated | at least 75%, outputs bit-identical | 83.7% and 92.9%, outputs bit-identical to the run without migration (97.9% and 97.8%) |
 | The same decode with 128-token contexts | reported | 68.0% and 68.7% |
 | The same decode at D=64, G=8 | reported | 85.6% and 86.1% |
-| Fence latency during the migration run, descriptor to record | reported | 26 to 999 cycles |
+| Fence latency during the migration run, descriptor to record | reported | 26 to 999 cycles (mean 533) |
 | LSE error against FP64, 1,024 rows per head dimension and data kind | at most 2^-12 | worst 2^-17.5 to 2^-17.9 |
 | Per-row relative L2 error against FP64, worst row at D=64 / 128 / 256, Gaussian data | at most 2^-9 | 2^-8.77 / 2^-8.92 / 2^-9.01 (missed, see Known issues) |
 | The same, data with an outlier channel | at most 2^-9 | 2^-8.07 / 2^-8.09 / 2^-8.27 (missed) |
@@ -122,4 +122,4 @@ Synthesis runs (`syn/run.sh`, the unit step of `make synth-units`) are taken bef
 - The random mix runs seeds 1 and 2 on both builds in CI, with short seeds (14 to 35 descriptors). It injects bus errors only on KV reads of one page and on output writes, never resets in mid-traffic, never fills the completion ring and does not check the record's cycle count, and it checks an abort's bystanders against the model, not against a rerun without the abort.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
 - A probe that released reset on a clock edge tripped the `sk_reg_slice_chk` assertion in the fetch engine. It was not investigated.
-- `.ci/run` runs longer than the 30-minute aim on 8 cores, mostly for the 512-lane Verilator build, the sweep-point lint and elaboration, the proofs and the mutants.
+- `.ci/run` runs longer than the 30-minute aim on 8 cores. On 09d310a, `make lint` took 4 minutes, `make test` 29 minutes (296 passed, 1 expected failure; the unit testbench files run last, one worker each, and form a long serial tail) and the sweep-point elaboration 5 minutes, before the proofs (about 7 minutes) and the mutants (about 8 minutes). On a 2-core machine this can approach the 120-minute limit.
