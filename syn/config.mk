@@ -66,6 +66,7 @@ export ADDER_MAP_FILE ?=
 # Floorplan for layout runs
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+# The halo must match the one that the RAM wrappers charge every macro with.
 export MACRO_PLACE_HALO = 2 2
 
 # Report each corner on its own after global and detailed routing

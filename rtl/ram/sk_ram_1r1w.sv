@@ -19,26 +19,39 @@ module sk_ram_1r1w #(
   localparam int ShapeDepth[ShapeCount] = '{128, 64, 32};
   localparam int ShapeWidth[ShapeCount] = '{64, 64, 46};
 
-  // Pick the macro shape that wastes the fewest bits, then the fewest macros
+  // Macro outlines from the platform LEFs, in nanometres
+  localparam int ShapeWidthNm[ShapeCount] = '{8360, 8360, 6080};
+  localparam int ShapeHeightNm[ShapeCount] = '{33600, 28000, 16800};
+  localparam int HaloNm = 2000;
+  localparam longint MacroChargeNm2 = 250_000_000;
+
+  // Pick the shape with the least charged area, then the fewest macros
+  // Every macro is charged with its outline, the halo that layout keeps around
+  // it and a fixed 250 um2 for pins, power hook-up and bank select. Without the
+  // fixed charge a 32 x 512 buffer would be spread over 19 macros of 64 x 28.
   function automatic int pick_shape();
-    longint best_waste;
+    longint best_area;
     int     best_count;
     int     best;
     int     slices;
     int     banks;
-    longint waste;
-    best_waste = -1;
+    int     macros;
+    int     outline_width;
+    int     outline_height;
+    longint area;
+    best_area = -1;
     best_count = 0;
     best = 0;
     for (int shape = 0; shape < ShapeCount; shape++) begin
       slices = (WIDTH + ShapeWidth[shape] - 1) / ShapeWidth[shape];
       banks = (DEPTH + ShapeDepth[shape] - 1) / ShapeDepth[shape];
-      waste = longint'(slices) * banks * ShapeWidth[shape] * ShapeDepth[shape] -
-          longint'(DEPTH) * WIDTH;
-      if (best_waste < 0 || waste < best_waste ||
-          (waste == best_waste && slices * banks < best_count)) begin
-        best_waste = waste;
-        best_count = slices * banks;
+      macros = slices * banks;
+      outline_width = ShapeWidthNm[shape] + 2 * HaloNm;
+      outline_height = ShapeHeightNm[shape] + 2 * HaloNm;
+      area = longint'(macros) * (longint'(outline_width) * longint'(outline_height) + MacroChargeNm2);
+      if (best_area < 0 || area < best_area || (area == best_area && macros < best_count)) begin
+        best_area = area;
+        best_count = macros;
         best = shape;
       end
     end

@@ -18,26 +18,59 @@ module sk_ram_sp #(
   localparam int ShapeDepth[ShapeCount] = '{256, 64, 2048, 256, 256, 128, 64, 64, 64};
   localparam int ShapeWidth[ShapeCount] = '{256, 256, 39, 32, 34, 64, 21, 25, 28};
 
-  // Pick the macro shape that wastes the fewest bits, then the fewest macros
+  // Macro outlines from the platform LEFs, in nanometres
+  localparam int ShapeWidthNm[ShapeCount] = '{
+      33250,
+      33250,
+      20330,
+      8360,
+      8930,
+      16720,
+      5510,
+      13110,
+      14630
+  };
+  localparam int ShapeHeightNm[ShapeCount] = '{
+      84000,
+      46800,
+      166600,
+      42000,
+      42000,
+      21600,
+      11200,
+      6000,
+      6000
+  };
+  localparam int HaloNm = 2000;
+  localparam longint MacroChargeNm2 = 250_000_000;
+
+  // Pick the shape with the least charged area, then the fewest macros
+  // Every macro is charged with its outline, the halo that layout keeps around
+  // it and a fixed 250 um2 for pins, power hook-up and bank select. Without the
+  // fixed charge a 32 x 512 buffer would be spread over 19 macros of 64 x 28.
   function automatic int pick_shape();
-    longint best_waste;
+    longint best_area;
     int     best_count;
     int     best;
     int     slices;
     int     banks;
-    longint waste;
-    best_waste = -1;
+    int     macros;
+    int     outline_width;
+    int     outline_height;
+    longint area;
+    best_area = -1;
     best_count = 0;
     best = 0;
     for (int shape = 0; shape < ShapeCount; shape++) begin
       slices = (WIDTH + ShapeWidth[shape] - 1) / ShapeWidth[shape];
       banks = (DEPTH + ShapeDepth[shape] - 1) / ShapeDepth[shape];
-      waste = longint'(slices) * banks * ShapeWidth[shape] * ShapeDepth[shape] -
-          longint'(DEPTH) * WIDTH;
-      if (best_waste < 0 || waste < best_waste ||
-          (waste == best_waste && slices * banks < best_count)) begin
-        best_waste = waste;
-        best_count = slices * banks;
+      macros = slices * banks;
+      outline_width = ShapeWidthNm[shape] + 2 * HaloNm;
+      outline_height = ShapeHeightNm[shape] + 2 * HaloNm;
+      area = longint'(macros) * (longint'(outline_width) * longint'(outline_height) + MacroChargeNm2);
+      if (best_area < 0 || area < best_area || (area == best_area && macros < best_count)) begin
+        best_area = area;
+        best_count = macros;
         best = shape;
       end
     end

@@ -413,10 +413,10 @@ CASES = [
     ("ram_sp", "sk_ram_sp", {"DEPTH": 16, "WIDTH": 8}, {"MAPPING": "flops"}),
     ("ram_sp", "sk_ram_sp", {"DEPTH": 512, "WIDTH": 512}, {"MAPPING": "256x256x2x2"}),
     ("ram_sp", "sk_ram_sp", {"DEPTH": 64, "WIDTH": 256}, {"MAPPING": "64x256x1x1"}),
-    ("ram_sp", "sk_ram_sp", {"DEPTH": 3000, "WIDTH": 39}, {"MAPPING": "64x21x47x2"}),
+    ("ram_sp", "sk_ram_sp", {"DEPTH": 3000, "WIDTH": 39}, {"MAPPING": "2048x39x2x1"}),
     ("ram_1r1w", "sk_ram_1r1w", {"DEPTH": 16, "WIDTH": 8}, {"MAPPING": "flops"}),
     ("ram_1r1w", "sk_ram_1r1w", {"DEPTH": 512, "WIDTH": 512}, {"MAPPING": "128x64x4x8"}),
-    ("ram_1r1w", "sk_ram_1r1w", {"DEPTH": 200, "WIDTH": 46}, {"MAPPING": "32x46x7x1"}),
+    ("ram_1r1w", "sk_ram_1r1w", {"DEPTH": 200, "WIDTH": 46}, {"MAPPING": "128x64x2x1"}),
 ]
 
 
