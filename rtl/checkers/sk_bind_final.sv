@@ -21,6 +21,7 @@ bind sk_finalize_rows sk_finalize_rows_chk u_finalize_rows_chk (
     .data_valid  (data_valid),
     .recip_valid (recip_valid),
     .log2_valid  (log2_valid),
+    .m_valid     (m_valid),
     .scale_valid (scale_valid),
     .lse_valid   (lse_valid),
     .result_valid(result_valid),

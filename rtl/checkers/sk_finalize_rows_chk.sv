@@ -6,6 +6,7 @@ module sk_finalize_rows_chk (
     input logic data_valid,
     input logic recip_valid,
     input logic log2_valid,
+    input logic m_valid,
     input logic scale_valid,
     input logic lse_valid,
     input logic result_valid,
@@ -42,6 +43,10 @@ module sk_finalize_rows_chk (
   assert_recip_latency :
   assert property (data_valid |-> ##8 recip_valid)
   else $error("reciprocal latency is not 8");
+
+  assert_m_aligned :
+  assert property (m_valid == log2_valid)
+  else $error("delayed m and log2 out of step");
 
   assert_log2_latency :
   assert property (data_valid |-> ##6 log2_valid)

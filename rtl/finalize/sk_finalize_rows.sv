@@ -147,8 +147,10 @@ module sk_finalize_rows
   end
 
   always_ff @(posedge clk) begin
-    data_info.row  <= ml.rd_row;
-    data_info.last <= read_last;
+    if (ml.rd_enable) begin
+      data_info.row  <= ml.rd_row;
+      data_info.last <= read_last;
+    end
   end
 
   assign data_info.masked = !ml.rd_contributed || ml.rd_m == FP32_NEG_INF;
@@ -181,7 +183,11 @@ module sk_finalize_rows
   // LSE = (m + log2(l)) * ln 2
   logic               log2_valid;
   fp32_t              log2_result;
-  logic  [FP32_W-1:0] m_pipe      [Log2Latency];
+  logic  [FP32_W-1:0] m_delayed;
+  // The log2 valid paces the add, so the delayed valid is only for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               m_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               sum_valid;
   fp32_t              sum_result;
   logic               lse_valid;
@@ -196,18 +202,23 @@ module sk_finalize_rows
       .out_result(log2_result)
   );
 
-  always_ff @(posedge clk) begin
-    m_pipe[0] <= ml.rd_m;
-    for (int stage = 1; stage < Log2Latency; stage++) begin
-      m_pipe[stage] <= m_pipe[stage-1];
-    end
-  end
+  sk_delay #(
+      .WIDTH (FP32_W),
+      .STAGES(Log2Latency)
+  ) u_m_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (data_valid),
+      .in_data  (ml.rd_m),
+      .out_valid(m_valid),
+      .out_data (m_delayed)
+  );
 
   sk_fp32_add u_lse_add (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (log2_valid),
-      .in_a      (fp32_t'(m_pipe[Log2Latency-1])),
+      .in_a      (fp32_t'(m_delayed)),
       .in_b      (log2_result),
       .out_valid (sum_valid),
       .out_result(sum_result)

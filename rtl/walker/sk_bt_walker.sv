@@ -118,6 +118,13 @@ module sk_bt_walker
   logic            [        WAY_W-1:0] victim            [        Sets];
 
   // Register client requests
+  logic [CLIENTS-1:0] client_valid;
+  logic [CLIENTS-1:0] client_ready;
+
+  assign client_valid = {xlat_append.req_valid, xlat_fetch.req_valid};
+  assign xlat_fetch.req_ready = client_ready[CLIENT_FETCH];
+  assign xlat_append.req_ready = client_ready[CLIENT_APPEND];
+
   assign request_in[CLIENT_FETCH] = '{
           seq: xlat_fetch.req_seq,
           layer: xlat_fetch.req_layer,
@@ -133,31 +140,20 @@ module sk_bt_walker
           bt_addr: xlat_append.req_bt_addr
       };
 
-  sk_reg_slice #(
-      .WIDTH(LookupWidth)
-  ) u_fetch_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (xlat_fetch.req_valid),
-      .in_ready (xlat_fetch.req_ready),
-      .in_data  (request_in[CLIENT_FETCH]),
-      .out_valid(request_valid[CLIENT_FETCH]),
-      .out_ready(request_take[CLIENT_FETCH]),
-      .out_data (request[CLIENT_FETCH])
-  );
-
-  sk_reg_slice #(
-      .WIDTH(LookupWidth)
-  ) u_append_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (xlat_append.req_valid),
-      .in_ready (xlat_append.req_ready),
-      .in_data  (request_in[CLIENT_APPEND]),
-      .out_valid(request_valid[CLIENT_APPEND]),
-      .out_ready(request_take[CLIENT_APPEND]),
-      .out_data (request[CLIENT_APPEND])
-  );
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client_slice
+    sk_reg_slice #(
+        .WIDTH(LookupWidth)
+    ) u_slice (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (client_valid[client]),
+        .in_ready (client_ready[client]),
+        .in_data  (request_in[client]),
+        .out_valid(request_valid[client]),
+        .out_ready(request_take[client]),
+        .out_data (request[client])
+    );
+  end
 
   // Admit a lookup only while a walk slot is sure to be free when it misses
   assign lookup_allowed = free_walks > (WALK_W + 1)'(l1_valid && l1_kind == OP_LOOKUP);
@@ -354,55 +350,32 @@ module sk_bt_walker
   end
 
   // Queue answers per client
-  sk_bt_walker_resp u_fetch_resp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc        (request_take[CLIENT_FETCH]),
-      .alloc_slot   (alloc_slot[CLIENT_FETCH]),
-      .space        (request_space[CLIENT_FETCH]),
-      .lookup_valid (l1_lookup_valid && l1_client == 1'(CLIENT_FETCH)),
-      .lookup_slot  (l1_slot),
-      .lookup_hit   (hit),
-      .lookup_entry (bte_from_data(hit_data)),
-      .lookup_walk  (miss_walk),
-      .lookup_offset(l1_lookup.block[ENTRY_INDEX_W-1:0]),
-      .lookup_final (miss_final),
-      .epoch        (epoch),
-      .commit_valid (commit_valid),
-      .commit_walk  (commit_walk),
-      .commit_stale (commit_stale),
-      .commit_error (commit_error),
-      .commit_line  (commit_line),
-      .answered     (answered[CLIENT_FETCH]),
-      .rewalk       (rewalk[CLIENT_FETCH]),
-      .rsp_valid    (answer_valid[CLIENT_FETCH]),
-      .rsp_answer   (answer[CLIENT_FETCH])
-  );
-
-  sk_bt_walker_resp u_append_resp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc        (request_take[CLIENT_APPEND]),
-      .alloc_slot   (alloc_slot[CLIENT_APPEND]),
-      .space        (request_space[CLIENT_APPEND]),
-      .lookup_valid (l1_lookup_valid && l1_client == 1'(CLIENT_APPEND)),
-      .lookup_slot  (l1_slot),
-      .lookup_hit   (hit),
-      .lookup_entry (bte_from_data(hit_data)),
-      .lookup_walk  (miss_walk),
-      .lookup_offset(l1_lookup.block[ENTRY_INDEX_W-1:0]),
-      .lookup_final (miss_final),
-      .epoch        (epoch),
-      .commit_valid (commit_valid),
-      .commit_walk  (commit_walk),
-      .commit_stale (commit_stale),
-      .commit_error (commit_error),
-      .commit_line  (commit_line),
-      .answered     (answered[CLIENT_APPEND]),
-      .rewalk       (rewalk[CLIENT_APPEND]),
-      .rsp_valid    (answer_valid[CLIENT_APPEND]),
-      .rsp_answer   (answer[CLIENT_APPEND])
-  );
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client_resp
+    sk_bt_walker_resp u_resp (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .alloc        (request_take[client]),
+        .alloc_slot   (alloc_slot[client]),
+        .space        (request_space[client]),
+        .lookup_valid (l1_lookup_valid && l1_client == 1'(client)),
+        .lookup_slot  (l1_slot),
+        .lookup_hit   (hit),
+        .lookup_entry (bte_from_data(hit_data)),
+        .lookup_walk  (miss_walk),
+        .lookup_offset(l1_lookup.block[ENTRY_INDEX_W-1:0]),
+        .lookup_final (miss_final),
+        .epoch        (epoch),
+        .commit_valid (commit_valid),
+        .commit_walk  (commit_walk),
+        .commit_stale (commit_stale),
+        .commit_error (commit_error),
+        .commit_line  (commit_line),
+        .answered     (answered[client]),
+        .rewalk       (rewalk[client]),
+        .rsp_valid    (answer_valid[client]),
+        .rsp_answer   (answer[client])
+    );
+  end
 
   assign xlat_fetch.rsp_valid = answer_valid[CLIENT_FETCH];
   assign xlat_fetch.rsp_entry = answer[CLIENT_FETCH].entry;
