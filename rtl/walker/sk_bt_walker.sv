@@ -30,6 +30,8 @@ module sk_bt_walker
   } op_kind_e;
 
   // Client lookups
+  logic            [      CLIENTS-1:0] client_valid;
+  logic            [      CLIENTS-1:0] client_ready;
   sk_lookup_t                          request_in        [     CLIENTS];
   sk_lookup_t                          request           [     CLIENTS];
   logic            [      CLIENTS-1:0] request_valid;
@@ -118,9 +120,6 @@ module sk_bt_walker
   logic            [        WAY_W-1:0] victim            [        Sets];
 
   // Register client requests
-  logic [CLIENTS-1:0] client_valid;
-  logic [CLIENTS-1:0] client_ready;
-
   assign client_valid = {xlat_append.req_valid, xlat_fetch.req_valid};
   assign xlat_fetch.req_ready = client_ready[CLIENT_FETCH];
   assign xlat_append.req_ready = client_ready[CLIENT_APPEND];
