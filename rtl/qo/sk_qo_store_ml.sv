@@ -46,35 +46,26 @@ module sk_qo_store_ml
 
   // Read with one cycle of latency
   // A read of the row written in the same cycle returns the new values.
-  logic user_bypass;
-  logic final_bypass;
+  typedef struct packed {
+    logic [FP32_W-1:0] m;
+    logic [FP32_W-1:0] l;
+    logic              contributed;
+  } row_value_t;
 
-  assign user_bypass = ml.wr_enable && ml.wr_ctx == ml.rd_ctx && ml.wr_row == ml.rd_row;
-  assign final_bypass = ml.wr_enable && ml.wr_ctx == ml_final.rd_ctx &&
-      ml.wr_row == ml_final.rd_row;
+  function automatic row_value_t row_value(logic [CTX_W-1:0] ctx, logic [ROW_W-1:0] row);
+    if (ml.wr_enable && ml.wr_ctx == ctx && ml.wr_row == row) begin
+      return '{m: ml.wr_m, l: ml.wr_l, contributed: ml.wr_contributed};
+    end
+    return '{m: m_value[ctx][row], l: l_value[ctx][row], contributed: contributed[ctx][row]};
+  endfunction
 
   always_ff @(posedge clk) begin
     if (ml.rd_enable) begin
-      if (user_bypass) begin
-        ml.rd_m <= ml.wr_m;
-        ml.rd_l <= ml.wr_l;
-        ml.rd_contributed <= ml.wr_contributed;
-      end else begin
-        ml.rd_m <= m_value[ml.rd_ctx][ml.rd_row];
-        ml.rd_l <= l_value[ml.rd_ctx][ml.rd_row];
-        ml.rd_contributed <= contributed[ml.rd_ctx][ml.rd_row];
-      end
+      {ml.rd_m, ml.rd_l, ml.rd_contributed} <= row_value(ml.rd_ctx, ml.rd_row);
     end
     if (ml_final.rd_enable) begin
-      if (final_bypass) begin
-        ml_final.rd_m <= ml.wr_m;
-        ml_final.rd_l <= ml.wr_l;
-        ml_final.rd_contributed <= ml.wr_contributed;
-      end else begin
-        ml_final.rd_m <= m_value[ml_final.rd_ctx][ml_final.rd_row];
-        ml_final.rd_l <= l_value[ml_final.rd_ctx][ml_final.rd_row];
-        ml_final.rd_contributed <= contributed[ml_final.rd_ctx][ml_final.rd_row];
-      end
+      {ml_final.rd_m, ml_final.rd_l, ml_final.rd_contributed} <=
+          row_value(ml_final.rd_ctx, ml_final.rd_row);
     end
   end
 
