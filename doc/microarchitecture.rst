@@ -452,7 +452,7 @@ Finalize and write master
 
 ``sk_finalize`` contains the row stage ``sk_finalize_rows``, the normalizer ``sk_finalize_norm``, the output writer ``sk_finalize_out`` and the write arbiter ``sk_finalize_arb``.
 
-The row stage takes one job at a time from ``done``. It captures the job fields, because the store may hand the context to another job after the release. It reads m, l and the contribution flag of rows 0 to R-1, one per cycle on ``ml_final``, computes ``v_scale * recip(l)`` (8 + 2 cycles) and ``(m + log2(l)) * ln 2`` (6 + 2 + 2 cycles) in two pipelines of equal length, and keeps the factors, the LSE values and the masked flags per context in registers. A killed job skips the reads and goes straight to the hand-off.
+The row stage takes one job at a time from ``done``. It captures the job fields, because the store may hand the context to another job after the release. It reads m, l and the contribution flag of rows 0 to R-1, one per cycle on ``ml_final``, computes ``v_scale * recip(l)`` (8 + 2 cycles) and ``(m + log2(l)) * ln 2`` (6 + 2 + 2 cycles) in two pipelines of equal length, and keeps the factors, the LSE values and the masked flags per context in registers. A killed job skips the reads and goes straight to the hand-off. The row tags, the m delay line, the O word and the normalizer's tag and assembly registers load only with a valid row or word, so the datapath holds still between jobs.
 
 The normalizer first writes the LSE beats (16 rows per beat) into the write buffer. It then reads O one word per cycle, group by group and slice by slice, multiplies each FP32 by its row factor, rounds to BF16 (2 + 1 cycles), and assembles 16 dim pairs per row into one beat. A finished group of ``ROWS_PAR`` beats is written into the buffer one beat per cycle. A masked row writes +0 whatever O and l hold. Buffer space for a whole group is reserved before its first O read. ``ctx.release_valid`` rises one cycle after the last O word has arrived from the store.
 
