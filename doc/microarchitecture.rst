@@ -519,7 +519,7 @@ Decisions taken for the fence, the faults the models found and the test scenario
 RAMs
 ----
 
-Every RAM is an ``sk_ram_sp`` (single port) or ``sk_ram_1r1w`` (one read and one write port) instance. Both have a read latency of one cycle and hold their read data until the next read. A 1R1W read of the address written in the same cycle returns the old data. Arrays of at most 4,096 bits are built from flops. Larger arrays are tiled from the ASAP7 fakeram macros (``sk_ram_sp``) or fakeregfile macros (``sk_ram_1r1w``) of the shape that wastes the fewest bits, then uses the fewest macros. The table gives the instances at the default parameters.
+Every RAM is an ``sk_ram_sp`` (single port) or ``sk_ram_1r1w`` (one read and one write port) instance. Both have a read latency of one cycle and hold their read data until the next read. A 1R1W read of the address written in the same cycle returns the old data. Arrays of at most 4,096 bits are built from flops. Larger arrays are tiled from the ASAP7 fakeram macros (``sk_ram_sp``) or fakeregfile macros (``sk_ram_1r1w``). The wrapper charges every candidate shape with the outline of its macros, a 2 um halo on each side (the layout halo) and a fixed 250 um2 per macro for pins, power hook-up and bank select, and takes the shape with the least charged area, then the fewest macros. Without the fixed charge a 32 x 512 buffer would be spread over 19 small macros. The table gives the instances at the default parameters.
 
 .. list-table::
    :header-rows: 1
