@@ -324,6 +324,34 @@ def test_error_ranges():
     assert harness.mem.memory.read_beat(0x9000) == 0
 
 
+def test_counted_error_ranges():
+    harness = Harness(ReadPortConfig(latency=3))
+    harness.mem.inject_error(0x8040, 64, write=False, ids={14}, bursts=1)
+    harness.mem.inject_error(0x7020, 32, read=False, ids={1}, bursts=1)
+    reader = ReadMaster(harness.top, "axi_r0", [(2, 0x8000, 2), (14, 0x8000, 2), (14, 0x8040, 1)])
+    upper = ((1 << 32) - 1) << 32
+    writer = WriteMaster(harness.top, [(1, 0x7020, [(pattern(0x7000), upper)]), (1, 0x7020, [(pattern(0x7100), upper)])])
+    harness.masters += [reader, writer]
+    harness.step(60)
+    print("only the second read burst, of ID 14, fails, and only on its second beat")
+    assert [beat[3] for beat in reader.beats] == [RESP_OKAY, RESP_OKAY, RESP_OKAY, RESP_SLVERR, RESP_OKAY]
+    print("the first record write fails and its data is kept until the second one lands")
+    assert [response[2] for response in writer.responses] == [RESP_SLVERR, RESP_OKAY]
+    assert 0x7020 not in harness.mem.failed_writes
+    assert harness.mem.memory.read(0x7020, 32) == pattern(0x7100).to_bytes(64, "little")[32:]
+
+
+def test_failed_write_data():
+    harness = Harness()
+    harness.mem.inject_error(0x7000, 64, read=False, bursts=1)
+    upper = ((1 << 32) - 1) << 32
+    writer = WriteMaster(harness.top, [(1, 0x7020, [(pattern(0x7000), upper)])])
+    harness.masters.append(writer)
+    harness.step(30)
+    assert harness.mem.failed_writes[0x7020].data[:32] == pattern(0x7000).to_bytes(64, "little")[32:]
+    assert harness.mem.memory.read(0x7020, 32) == bytes(32)
+
+
 def test_sparse_memory_spans_pages():
     memory = SparseMemory(fill=0xA5)
     memory.write(0xFFE, b"\x01\x02\x03\x04")

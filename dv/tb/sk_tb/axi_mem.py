@@ -121,6 +121,9 @@ class Transaction:
     done_cycle: int | None = None
     resp: int = RESP_OKAY
     dropped: bool = False
+    failing: tuple = ()
+    data: bytes | None = None
+    first_byte: int | None = None
 
     @property
     def end_addr(self):
@@ -177,6 +180,16 @@ class ErrorRange:
     read: bool = True
     write: bool = True
     port: str | None = None
+    ids: frozenset | None = None
+    bursts: int | None = None
+    hits: int = 0
+
+    def applies(self, port, kind, ident):
+        if self.port is not None and self.port != port:
+            return False
+        if (kind == "read" and not self.read) or (kind == "write" and not self.write):
+            return False
+        return self.ids is None or ident in self.ids
 
 
 @dataclass
@@ -386,6 +399,7 @@ class AxiReadPort(_Port):
         if self.config.latency_jitter:
             delay += self.rng.randint(0, self.config.latency_jitter)
         self.system.check_freed(self, txn)
+        txn.failing = self.system.take_errors(self.name, "read", txn)
         holds = self.system.holds(self.name, "read", txn.addr, txn.end_addr)
         self.queues.setdefault(ident, deque()).append(_ReadBurst(txn, cycle + delay, holds=holds))
         self.outstanding += 1
@@ -438,7 +452,9 @@ class AxiReadPort(_Port):
         self._active = burst
         txn = burst.txn
         address = (txn.addr & ~BEAT_MASK) + burst.beat * BEAT_BYTES
-        resp = RESP_SLVERR if self.system.error_at(self.name, "read", address, address + BEAT_BYTES) else RESP_OKAY
+        failing = self.system.error_at(self.name, "read", address, address + BEAT_BYTES, txn.id)
+        failing = failing or any(entry.start < address + BEAT_BYTES and address < entry.end for entry in txn.failing)
+        resp = RESP_SLVERR if failing else RESP_OKAY
         if resp != RESP_OKAY:
             txn.resp = resp
         self._rvalid_out = 1
@@ -575,6 +591,7 @@ class AxiWritePort(_Port):
         self._check_address(cycle, "AW", txn, size, burst, lock, cache, prot)
         if self.outstanding >= self.config.max_outstanding:
             self._fail(cycle, "write accepted beyond the outstanding limit")
+        txn.failing = self.system.take_errors(self.name, "write", txn)
         self.aw_queue.append(_WriteBurst(txn))
         self.outstanding += 1
         self.log.append(txn)
@@ -593,6 +610,7 @@ class AxiWritePort(_Port):
                 self._fail(cycle, f"strobe 0x{strobe:016x} enables bytes below the start address ({txn})")
             if index == 0:
                 txn.first_cycle = beat_cycle
+                txn.first_byte = (txn.addr & ~BEAT_MASK) + ((strobe & -strobe).bit_length() - 1 if strobe else offset)
             burst.beats.append((data, strobe))
             if last:
                 self.aw_queue.popleft()
@@ -617,9 +635,15 @@ class AxiWritePort(_Port):
     def _apply(self, burst):
         txn = burst.txn
         base = txn.addr & ~BEAT_MASK
-        if self.system.error_at(self.name, "write", txn.addr, txn.end_addr):
+        # Keep the data of a failed write by its first written byte, so that a reader can still see what was sent
+        strobe = burst.beats[0][1]
+        first = base + (strobe & -strobe).bit_length() - 1 if strobe else txn.addr
+        if txn.failing or self.system.error_at(self.name, "write", txn.addr, txn.end_addr, txn.id):
             txn.resp = RESP_SLVERR
+            txn.data = b"".join(data.to_bytes(BEAT_BYTES, "little") for data, _ in burst.beats)[first - base :]
+            self.system.failed_writes[first] = txn
             return
+        self.system.failed_writes.pop(first, None)
         for index, (data, strobe) in enumerate(burst.beats):
             self.system.memory.write_beat(base + index * BEAT_BYTES, data, strobe)
 
@@ -674,6 +698,7 @@ class AxiMemorySystem:
         self.logger = logging.getLogger("sk_tb.axi_mem")
         self.strict_attributes = strict_attributes
         self.errors = []
+        self.failed_writes = {}
         self.delays = []
         self.freed = []
         self.failures = []
@@ -782,20 +807,38 @@ class AxiMemorySystem:
         self.w.hold_w_ids.clear()
         self.w.hold_b_ids.clear()
 
-    def inject_error(self, start, length, read=True, write=True, port=None):
-        """Answer SLVERR for every beat that touches [start, start + length)."""
-        entry = ErrorRange(start, start + length, read, write, port)
+    def inject_error(self, start, length, read=True, write=True, port=None, ids=None, bursts=None):
+        """Answer SLVERR for every beat that touches [start, start + length).
+
+        ids limits the error to bursts of those IDs. With bursts set, only that many
+        bursts fail, the first ones accepted after this call, and then the range is spent.
+        """
+        entry = ErrorRange(start, start + length, read, write, port, None if ids is None else frozenset(ids), bursts)
         self.errors.append(entry)
         return entry
+
+    def take_errors(self, port, kind, txn):
+        """Counted ranges that a newly accepted burst uses up."""
+        taken = []
+        for entry in self.errors:
+            if entry.bursts is None or entry.hits >= entry.bursts:
+                continue
+            if entry.applies(port, kind, txn.id) and txn.overlaps(entry.start, entry.end):
+                entry.hits += 1
+                taken.append(entry)
+        return tuple(taken)
 
     def clear_errors(self):
         self.errors.clear()
 
-    def error_at(self, port, kind, start, end):
+    def remove_error(self, entry):
+        if entry in self.errors:
+            self.errors.remove(entry)
+
+    def error_at(self, port, kind, start, end, ident=None):
+        """True when an uncounted range fails this access."""
         for entry in self.errors:
-            if entry.port is not None and entry.port != port:
-                continue
-            if (kind == "read" and not entry.read) or (kind == "write" and not entry.write):
+            if entry.bursts is not None or not entry.applies(port, kind, ident):
                 continue
             if start < entry.end and entry.start < end:
                 return True
