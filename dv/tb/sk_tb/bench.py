@@ -94,6 +94,7 @@ class Job:
     record: object = None
     problems: list = field(default_factory=list)
     allowed: set = field(default_factory=set)
+    record_tag: int | None = None
 
     @property
     def tag(self):
@@ -101,7 +102,7 @@ class Job:
 
     @property
     def key(self):
-        return (self.queue, self.index, self.tag)
+        return (self.queue, self.index, self.tag if self.record_tag is None else self.record_tag)
 
 
 class Bench:
@@ -126,6 +127,7 @@ class Bench:
         self.errors = []
         self.matched = 0
         self.seen = 0
+        self.record_hooks = []
 
     @property
     def memory(self):
@@ -193,10 +195,10 @@ class Bench:
 
     # Submission
 
-    async def submit(self, queue, descriptor, label="", model=True, doorbell=True):
+    async def submit(self, queue, descriptor, label="", model=True, doorbell=True, record_tag=None):
         index = await self.host.submit(queue, descriptor, ring_doorbell=doorbell)
         self.sync()
-        job = Job(queue, index, descriptor, label or f"tag {descriptor.tag}", self.env.cycle)
+        job = Job(queue, index, descriptor, label or f"tag {descriptor.tag}", self.env.cycle, record_tag=record_tag)
         if job.key in self.jobs and self.jobs[job.key].record is None:
             raise AssertionError(f"{job.label}: queue {queue} index {index} tag {job.tag} is still open")
         self.jobs[job.key] = job
@@ -250,6 +252,8 @@ class Bench:
                 self.error(f"{job.label} completed twice: {record} after {job.record}")
                 continue
             job.record = record
+            for hook in self.record_hooks:
+                hook(job, record)
             if job.result is None:
                 self.error(f"{job.label}: record {record} before the model ran it")
                 continue

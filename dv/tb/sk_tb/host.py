@@ -278,6 +278,7 @@ class CompletionRecord:
     masked_rows: int
     reserved: int
     slot_index: int = -1
+    write_failed: bool = False
 
     @classmethod
     def decode(cls, raw, slot_index=-1):
@@ -521,6 +522,7 @@ class Host:
         self.pending = {}
         self.next_tag = 1
         self.irq_seen = 0
+        self.record_budget = None
 
     # Setup
 
@@ -754,9 +756,16 @@ class Host:
         """Read every new completion record, move CRING_HEAD on, and return the records."""
         tail = await self.apb.read(REG_CRING_TAIL) & 0xFFFF
         found = []
-        while self.cring_head != tail:
-            raw = self.memory.read(self.cring_base + RECORD_BYTES * self.cring_head, RECORD_BYTES)
+        while self.cring_head != tail and self.record_budget != 0:
+            if self.record_budget is not None:
+                self.record_budget -= 1
+
+            # Take a record whose write failed from the W beat the engine sent
+            address = self.cring_base + RECORD_BYTES * self.cring_head
+            failed = self.env.mem.failed_writes.pop(address, None)
+            raw = failed.data if failed is not None else self.memory.read(address, RECORD_BYTES)
             record = CompletionRecord.decode(raw, self.cring_head)
+            record.write_failed = failed is not None
             found.append(record)
             self.pending.pop((record.queue, record.ring_index), None)
             self.cring_head = (self.cring_head + 1) % self.cring_size
