@@ -5,11 +5,16 @@ import os
 import cocotb
 import pytest
 
-from sk_tb.mix import Mix
+from sk_tb.mix import DEFAULT_STEPS, SMALL_BUILD_STEPS, Mix
 from sk_tb.runner import DEFAULT_BUILD, SMALL_BUILD, run_cocotb
 
 BUILDS = {"default": DEFAULT_BUILD, "small": SMALL_BUILD}
 CI_SEEDS = (1, 2)
+
+CI_STEPS = {"default": DEFAULT_STEPS, "small": SMALL_BUILD_STEPS}
+
+# Regression seeds run three times the steps of a CI seed unless SK_REGRESS_SCALE says otherwise
+REGRESS_SCALE = 3
 
 
 @cocotb.test()
@@ -38,4 +43,5 @@ if regress_cases():
     @pytest.mark.sim
     @pytest.mark.parametrize("build, seed", regress_cases())
     def test_mix_regress(build, seed):
-        run_cocotb("test_mix", BUILDS[build], testcase="mix", seed=seed)
+        steps = CI_STEPS[build] * int(os.environ.get("SK_REGRESS_SCALE", REGRESS_SCALE))
+        run_cocotb("test_mix", BUILDS[build], testcase="mix", seed=seed, plusargs=[f"+sk_mix_steps={steps}"])

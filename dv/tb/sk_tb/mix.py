@@ -4,15 +4,17 @@ import logging
 import os
 import random
 from collections import Counter
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
-from sk_model import compress_page
+from sk_model import EngineState, TranslationTracker, compress_page, register_map
 
 from .axi_mem import ReadPortConfig, WritePortConfig
-from .bench import COPY_READ_ID, RECORD_WRITE_ID, Bench, build_params
+from .bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, RECORD_WRITE_ID, Bench, build_params
 from .env import TopEnv
 from .host import (
+    CTRL_ENABLE,
+    DESCRIPTOR_BYTES,
     IRQ_DRAINED_SHIFT,
     LINE_BYTES,
     MAX_NEW_ROWS,
@@ -32,6 +34,10 @@ from .host import (
     CompressDescriptor,
     CopyDescriptor,
     InvalidateDescriptor,
+    REG_CRING_TAIL,
+    REG_CTRL,
+    REG_CYCLES,
+    CompletionRecord,
     PageFormat,
     SlotConfig,
     Status,
@@ -45,12 +51,17 @@ PAGE_SIZES = (16, 32, 64)
 MAX_QUERY_TOKENS = 16
 GROUPS = (1, 2, 4, 8, 16)
 RING_LOG2 = (3, 4, 5)
+CRING_LOG2 = (3, 4)
 SETTLE_CYCLES = 8
 MAX_CONTEXT = 160
+LINE_ENTRIES = 8
 
-# Steps per seed on each build, sized for about a minute of simulation
-DEFAULT_STEPS = 40
-SMALL_BUILD_STEPS = 20
+# A job that a reset took away gets a record of this status in the testbench, never from the block
+LOST = 0xFF
+
+# Steps per seed on each build, sized for about two minutes of simulation in CI
+DEFAULT_STEPS = 60
+SMALL_BUILD_STEPS = 30
 
 ACTIONS = {
     "attention": 46,
@@ -63,9 +74,27 @@ ACTIONS = {
     "pause": 4,
     "drain": 3,
     "abort": 4,
+    "enable": 3,
+    "fault": 10,
     "memory": 5,
-    "idle": 16,
+    "idle": 14,
 }
+
+FAULTS = {
+    "q read": 3,
+    "new rows read": 3,
+    "descriptor read": 3,
+    "kv read": 3,
+    "output write": 2,
+    "lse write": 2,
+    "append write": 3,
+    "copy read": 2,
+    "copy write": 2,
+    "record write": 3,
+}
+
+# Phases that run once per seed, each at a random step
+PHASES = ("reset", "fill completions", "abort replay")
 
 
 def mix_seed():
@@ -98,7 +127,8 @@ class Stream:
     seq: object
     ring: int
     layout: Layout
-    error_block: int | None = None
+    error_blocks: set = field(default_factory=set)
+    faults: dict = field(default_factory=dict)
     holds: set = field(default_factory=set)
     repairs: list = field(default_factory=list)
     jobs: list = field(default_factory=list)
@@ -110,8 +140,20 @@ class Stream:
         return not self.holds and not self.repairs
 
     @property
+    def clean(self):
+        return self.ready and not self.error_blocks and not self.faults
+
+    @property
     def movable(self):
-        return self.ready and not self.migrating and self.error_block is None
+        return self.clean and not self.migrating
+
+    def touches(self, descriptor, blocks):
+        """True when an attention job reads one of blocks."""
+        if descriptor.start >= descriptor.end:
+            return False
+        first = descriptor.start // self.seq.page
+        last = (descriptor.end - 1) // self.seq.page
+        return any(first <= block <= last for block in blocks)
 
     @property
     def name(self):
@@ -164,6 +206,14 @@ class DrainWatch:
     cycle: int
 
 
+@dataclass
+class FaultWindow:
+    """Reads of one block's frame fail until the window closes."""
+
+    error: object
+    until: int
+
+
 class Mix:
     """Random jobs, commands, ring control and memory behaviour, checked job by job against the model."""
 
@@ -185,6 +235,13 @@ class Mix:
         self.counts = Counter()
         self.shapes = Counter()
         self.next_sequence = 1
+        self.fault_jobs = []
+        self.record_faults = []
+        self.record_writes = {}
+        self.descriptor_reads = {}
+        self.logged = {"w": 0, "r0": 0}
+        self.phase_steps = {}
+        self.old_rings = []
 
     # Setup
 
@@ -199,16 +256,24 @@ class Mix:
         self.layouts = self.choose_layouts()
         frame_shift = frame_shift_for([SlotConfig(head_dim=layout.head_dim, page=layout.page) for layout in self.layouts])
         self.bench = Bench(self.env, name="mix", frame_shift=frame_shift, frame_count=1 << 14)
-        ring_log2 = self.prng.choice(RING_LOG2)
-        await self.bench.setup(ring_log2=ring_log2)
-        for queue in range(RING_COUNT):
-            weight = self.prng.randint(1, 6)
-            await self.env.apb.write(ring_register(queue, RING_WEIGHT), weight)
-        self.log.info("rings of %d entries, build %s, %d steps", 1 << ring_log2, build, self.steps)
+        self.bench.record_hooks.append(self.check_cycles)
+        await self.program_rings()
         await self.program_slots()
         self.make_streams()
         self.memory_profile()
+        for phase in PHASES:
+            self.phase_steps[phase] = self.prng.randrange(self.steps // 5, 4 * self.steps // 5)
+        self.log.info("build %s, %d steps, phases at steps %s", build, self.steps, self.phase_steps)
         return self
+
+    async def program_rings(self):
+        ring_log2 = self.prng.choice(RING_LOG2)
+        cring_log2 = self.prng.choice(CRING_LOG2)
+        await self.bench.setup(ring_log2=ring_log2, cring_log2=cring_log2)
+        weights = [self.prng.randint(1, 6) for _ in range(RING_COUNT)]
+        for queue, weight in enumerate(weights):
+            await self.env.apb.write(ring_register(queue, RING_WEIGHT), weight)
+        self.log.info("rings of %d entries with weights %s, completion ring of %d", 1 << ring_log2, weights, 1 << cring_log2)
 
     def choose_layouts(self):
         """Every head dimension the build allows and every page size, one FP8 layout and one more at random."""
@@ -233,7 +298,11 @@ class Mix:
             options.update(k_scale=float(np.float32(self.prng.uniform(0.02, 0.5))), v_scale=float(np.float32(self.prng.uniform(0.02, 0.5))))
         return SlotConfig(**options)
 
-    async def program_slots(self):
+    async def program_slots(self, again=False):
+        if again:
+            for slot in range(SLOT_COUNT):
+                await self.bench.program_slot(slot, self.bench.host.slots[slot])
+            return
         order = list(self.layouts) + [self.prng.choice(self.layouts) for _ in range(SLOT_COUNT - len(self.layouts))]
         for slot, layout in enumerate(order):
             self.slot_layouts[slot] = layout
@@ -262,12 +331,20 @@ class Mix:
         layout = self.prng.choice([layout for layout in self.layouts if not layout.fp8])
         stream = self.new_stream(layout, self.prng.randrange(RING_COUNT))
         host.fill_random(stream.seq, 3 * layout.page, self.rng)
-        stream.error_block = self.prng.randrange(3)
-        frame = stream.seq.entries[stream.error_block].page
+        block = self.prng.randrange(3)
+        stream.error_blocks = {block}
+        frame = stream.seq.entries[block].page
         self.env.mem.inject_error(host.pages.frame_address(frame), 1 << host.pages.frame_shift, write=False)
+
+        # Add one whose second block-table line answers reads with SLVERR
+        layout = min(self.layouts, key=lambda layout: (layout.page, layout.head_dim))
+        stream = self.new_stream(layout, self.prng.randrange(RING_COUNT))
+        host.fill_random(stream.seq, LINE_ENTRIES * layout.page + self.prng.randint(1, 2 * layout.page), self.rng)
+        stream.error_blocks = set(range(LINE_ENTRIES, 2 * LINE_ENTRIES))
+        self.env.mem.inject_error(stream.seq.bt_addr + LINE_BYTES, LINE_BYTES, write=False, ids={CONTROL_READ_ID})
         for stream in self.streams:
             compressed = sum(entry.format == PageFormat.COMPRESSED for entry in stream.seq.entries)
-            extra = f", reads of block {stream.error_block} fail" if stream.error_block is not None else ""
+            extra = f", reads of blocks {sorted(stream.error_blocks)} fail" if stream.error_blocks else ""
             self.log.info("%s: %s on ring %d, %d tokens, %d compressed blocks%s", stream.name, stream.layout, stream.ring, stream.seq.length, compressed, extra)
 
     def new_stream(self, layout, ring):
@@ -349,8 +426,11 @@ class Mix:
     def restate(self, job, status):
         job.result = job.result.restated(status)
 
-    async def submit(self, queue, descriptor, label, stream=None):
-        job = await self.bench.submit(queue, descriptor, label=label)
+    async def submit(self, queue, descriptor, label, stream=None, model=True, record_tag=None):
+        address = self.bench.host.rings[queue] + DESCRIPTOR_BYTES * self.bench.host.tails[queue]
+        job = await self.bench.submit(queue, descriptor, label=label, model=model, record_tag=record_tag)
+        job.address = address
+        job.model_status = job.result.record.status if job.result is not None else None
         job.stream = stream
         job.new_bits = None
         if stream is not None:
@@ -359,23 +439,29 @@ class Mix:
 
     # Attention
 
-    def pick_stream(self, movable=False):
-        ready = [stream for stream in self.streams if (stream.movable if movable else stream.ready)]
+    def pick_stream(self, movable=False, clean=False):
+        ready = [stream for stream in self.streams if (stream.movable if movable else stream.clean if clean else stream.ready)]
         return self.prng.choice(ready) if ready else None
 
-    async def attention(self):
-        stream = self.pick_stream()
+    async def attention(self, fault=None):
+        stream = self.pick_stream(clean=fault is not None)
         if stream is None or not await self.room(stream.ring):
-            return
+            return None
         slot = self.prng.choice(self.slots_for(stream.layout))
         config = self.bench.host.slots[slot]
         seq = stream.seq
         qtok = self.prng.randint(1, min(MAX_QUERY_TOKENS, MAX_ROWS // config.group))
         length = seq.length
         kind = self.prng.choices(["decode", "append", "range", "single", "empty", "masked", "anywhere"], [24, 22, 18, 7, 7, 10, 12])[0]
-        if stream.error_block is not None and kind == "append":
+        if fault in ("new rows read", "append write"):
+            kind = "append"
+        elif fault == "q read":
+            kind = self.prng.choice(["decode", "range"])
+        if (stream.error_blocks or stream.faults) and kind == "append":
             kind = "range"
         if kind == "append" and seq.length + MAX_NEW_ROWS > seq.max_blocks * seq.page:
+            if fault is not None:
+                return None
             kind = "decode"
         if length == 0 and kind in ("range", "single", "masked"):
             kind = "empty"
@@ -419,25 +505,50 @@ class Mix:
             f"[{descriptor.start}, {descriptor.end}) qpos0 {descriptor.qpos0} new {descriptor.new_rows}"
             f"{' causal' if config.causal else ''}{f' window {config.window}' if config.window else ''}"
         )
-        write_error = kind != "append" and stream.error_block is None and self.prng.random() < 0.03
-        if write_error:
-            self.env.mem.inject_error(descriptor.out_addr, 2 * rows * config.head_dim, read=False)
-            label += ", output write fails"
+        self.inject_job_fault(fault, stream, descriptor, rows * config.head_dim)
+        if fault is not None:
+            label += f", {fault} fails"
         job = await self.submit(stream.ring, descriptor, label, stream)
         job.kind = kind
         if new is not None:
             job.new_bits = self.new_rows_of(descriptor, config.head_dim)
 
-        # Expect a bus error where the job reads the failing frame or writes its output into an error range
-        reads_error_block = stream.error_block is not None and descriptor.start < descriptor.end and descriptor.start // seq.page <= stream.error_block <= (descriptor.end - 1) // seq.page
-        if (write_error or reads_error_block) and job.result.status == Status.SUCCESS:
-            self.restate(job, Status.BUS_ERROR)
+        # Expect a bus error where the job meets an error range, unless its rows need no Q at all
+        failing = fault is not None or stream.touches(descriptor, stream.error_blocks | set(stream.faults))
+        if failing and job.result.status == Status.SUCCESS:
+            if fault == "q read" and job.result.record.masked_rows == (1 << rows) - 1:
+                job.allowed.add(Status.BUS_ERROR)
+            else:
+                self.restate(job, Status.BUS_ERROR)
+
+        # Hold the sequence until a failing append has its record, so that its repeat comes first
+        if fault is not None and new is not None:
+            stream.holds.add(f"failing append {job.tag}")
+            self.fault_jobs.append((stream, job, f"failing append {job.tag}"))
+        if fault is not None:
+            self.counts[f"{fault} errors"] += 1
         self.counts[f"attention {kind}"] += 1
         self.shapes[(stream.layout.head_dim, stream.layout.page, "FP8" if stream.layout.fp8 else "BF16", config.group, descriptor.qtok)] += 1
         if any(entry.format == PageFormat.COMPRESSED for entry in seq.entries[descriptor.start // seq.page : (descriptor.end + seq.page - 1) // seq.page]):
             self.counts["attention over compressed pages"] += 1
         if job.result.record.masked_rows:
             self.counts["attention with masked rows"] += 1
+
+    def inject_job_fault(self, fault, stream, descriptor, elements):
+        """Arm the error range that makes one job's transaction fail."""
+        mem = self.env.mem
+        pages = self.bench.host.pages
+        if fault == "q read":
+            mem.inject_error(descriptor.q_addr, 2 * elements, write=False, ids={CONTROL_READ_ID})
+        elif fault == "new rows read":
+            mem.inject_error(descriptor.new_addr, 4 * descriptor.new_rows * stream.layout.head_dim, write=False, ids={CONTROL_READ_ID})
+        elif fault == "append write":
+            frame = stream.seq.entries[descriptor.qpos0 // stream.seq.page].page
+            mem.inject_error(pages.frame_address(frame), 1 << pages.frame_shift, read=False, ids={APPEND_WRITE_ID}, bursts=1)
+        elif fault == "output write":
+            mem.inject_error(descriptor.out_addr, 2 * elements, read=False)
+        elif fault == "lse write":
+            mem.inject_error(descriptor.lse_addr, 4 * (elements // stream.layout.head_dim), read=False)
 
     def new_rows_of(self, descriptor, head_dim):
         count = descriptor.new_rows
@@ -464,11 +575,11 @@ class Mix:
         self.counts["repeated appending steps"] += 1
 
     def find_repairs(self, stream):
-        """Queue a repeat of every appending job of the stream that failed where the model had it succeed."""
+        """Queue a repeat of every appending job of the stream that failed where the model, before any injected error, had it succeed."""
         for job in stream.jobs:
             if job.record is None or job.new_bits is None or job.key in stream.repaired:
                 continue
-            if job.record.status != Status.SUCCESS and job.record.status != job.result.record.status and job not in stream.repairs:
+            if job.record.status != Status.SUCCESS and job.model_status == Status.SUCCESS and job not in stream.repairs:
                 stream.repairs.append(job)
 
     # Copy and compress
@@ -479,7 +590,7 @@ class Mix:
         blocks = [
             block
             for block in range(seq.length // seq.page)
-            if block not in busy and seq.entries[block].format in formats and block != stream.error_block
+            if block not in busy and seq.entries[block].format in formats and block not in stream.error_blocks and block not in stream.faults
         ]
         return self.prng.choice(blocks) if blocks else None
 
@@ -669,7 +780,7 @@ class Mix:
 
         # Place a few jobs behind the pause so that some are always queued
         for _ in range(self.prng.randint(0, 2)):
-            streams = [stream for stream in self.streams if stream.ready and stream.layout == layout and stream.error_block is None]
+            streams = [stream for stream in self.streams if stream.clean and stream.layout == layout]
             if not streams:
                 break
             stream = self.prng.choice(streams)
@@ -683,7 +794,7 @@ class Mix:
 
         queued = []
         for job in self.open_jobs():
-            uses_slot = isinstance(job.descriptor, (AttentionDescriptor, CompressDescriptor)) and job.descriptor.slot == slot
+            uses_slot = isinstance(job.descriptor, (AttentionDescriptor, CompressDescriptor)) and job.descriptor.slot == slot and job.record_tag is None
             size = host.ring_size[job.queue]
             undispatched = (job.index - heads[job.queue]) % size < (host.tails[job.queue] - heads[job.queue]) % size
             if uses_slot and undispatched:
@@ -764,8 +875,8 @@ class Mix:
         await host.set_ring_control(queue, 0)
         self.log.info("ring %d drained in %d cycles and resumed", queue, self.env.cycle - watch.cycle)
 
-    async def abort(self):
-        queue = self.prng.randrange(RING_COUNT)
+    async def abort(self, queue=None):
+        queue = self.prng.randrange(RING_COUNT) if queue is None else queue
         ring = self.rings[queue]
         if ring.busy:
             return
@@ -777,7 +888,8 @@ class Mix:
         for stream in streams:
             stream.holds.add(f"abort of ring {queue}")
         for job in jobs:
-            job.allowed.add(Status.ABORTED)
+            if job.record_tag is None:
+                job.allowed.add(Status.ABORTED)
         await host.set_ring_control(queue, RING_CTRL_ABORT | (RING_CTRL_PAUSE if ring.paused else 0))
         ring.pause_head = None
         ring.abort = AbortWatch(queue, jobs, self.env.cycle, streams)
@@ -802,6 +914,349 @@ class Mix:
         ring.abort = None
         self.log.info("ring %d abort finished after %d cycles: %d of %d jobs aborted", queue, self.env.cycle - watch.cycle, aborted, len(watch.jobs))
 
+    # Bus errors
+
+    async def fault(self):
+        kind = self.prng.choices(list(FAULTS), list(FAULTS.values()))[0]
+        if kind in ("q read", "new rows read", "append write", "output write", "lse write"):
+            await self.attention(fault=kind)
+        elif kind == "descriptor read":
+            await self.descriptor_fault()
+        elif kind == "kv read":
+            await self.kv_fault()
+        elif kind in ("copy read", "copy write"):
+            await self.copy_fault(kind)
+        else:
+            await self.record_fault()
+
+    async def descriptor_fault(self):
+        """Announce a decode whose descriptor read fails once, so that it must complete with tag 0."""
+        stream = self.pick_stream(clean=True)
+        if stream is None or not await self.room(stream.ring):
+            return
+        host = self.bench.host
+        queue = stream.ring
+        address = host.rings[queue] + DESCRIPTOR_BYTES * host.tails[queue]
+        self.env.mem.inject_error(address, DESCRIPTOR_BYTES, write=False, ids={CONTROL_READ_ID}, bursts=1)
+        slot = self.prng.choice(self.slots_for(stream.layout))
+        qtok = self.prng.randint(1, min(MAX_QUERY_TOKENS, MAX_ROWS // host.slots[slot].group))
+        seq = stream.seq
+        descriptor = self.bench.attention(seq, slot, self.rng, qtok=qtok, start=0, end=seq.length, qpos0=max(0, seq.length - qtok))
+        job = await self.submit(queue, descriptor, f"decode on {stream.name} with an unreadable descriptor", model=False, record_tag=0)
+        job.result = self.bench.engine.unreadable(queue, job.index)
+        self.counts["descriptor read errors"] += 1
+
+    async def kv_fault(self):
+        """Fail every read of one block's frame for a while, with jobs on it still open."""
+        streams = [stream for stream in self.streams if stream.movable and not self.appended_blocks(stream)]
+        if not streams:
+            return
+        stream = self.prng.choice(streams)
+        block = self.full_block(stream, (PageFormat.BF16, PageFormat.FP8, PageFormat.COMPRESSED))
+        if block is None or self.commands_reading(stream.seq.entries[block].page):
+            return
+        pages = self.bench.host.pages
+        frame = stream.seq.entries[block].page
+        error = self.env.mem.inject_error(pages.frame_address(frame), 1 << pages.frame_shift, write=False)
+        stream.faults[block] = FaultWindow(error, self.env.cycle + self.prng.randint(1000, 20000))
+
+        # Jobs already open may or may not have read the frame
+        for job in self.open_jobs(stream):
+            if isinstance(job.descriptor, AttentionDescriptor) and stream.touches(job.descriptor, {block}):
+                job.allowed.add(Status.BUS_ERROR)
+        self.counts["kv read errors"] += 1
+        self.log.info("%s block %d: reads of frame %d fail until cycle %d", stream.name, block, frame, stream.faults[block].until)
+
+    def close_faults(self, stream):
+        for block, window in list(stream.faults.items()):
+            if self.env.cycle < window.until:
+                continue
+            if any(isinstance(job.descriptor, AttentionDescriptor) and stream.touches(job.descriptor, {block}) for job in self.open_jobs(stream)):
+                continue
+            self.env.mem.remove_error(window.error)
+            del stream.faults[block]
+            self.log.info("%s block %d: reads succeed again", stream.name, block)
+
+    async def copy_fault(self, kind):
+        """Copy or compress a full page with one failing copy read or copy write."""
+        stream = self.pick_stream(movable=True)
+        if stream is None:
+            return
+        block = self.full_block(stream, (PageFormat.BF16, PageFormat.FP8, PageFormat.COMPRESSED))
+        queue = self.prng.randrange(RING_COUNT)
+        if block is None or not await self.room(queue):
+            return
+        host = self.bench.host
+        source = stream.seq.entries[block].page
+        if self.commands_reading(source):
+            return
+        target = host.pages.alloc()
+        if kind == "copy read":
+            self.env.mem.inject_error(host.pages.frame_address(source), 1 << host.pages.frame_shift, write=False, port="r1", ids={COPY_READ_ID}, bursts=1)
+        else:
+            self.env.mem.inject_error(host.pages.frame_address(target), 1 << host.pages.frame_shift, read=False, ids={COPY_WRITE_ID}, bursts=1)
+        if not stream.layout.fp8 and stream.seq.entries[block].format == PageFormat.BF16 and self.prng.random() < 0.5:
+            slot = self.prng.choice(self.slots_for(stream.layout, bf16_size=True))
+            descriptor = CompressDescriptor(host.take_tag(), slot, host.generations[slot], source, target)
+            label = f"compress of {stream.name} block {block}, {kind} fails"
+        else:
+            k_lines, v_lines = self.plane_lines(stream, block)
+            descriptor = CopyDescriptor(host.take_tag(), source, target, k_lines, v_lines)
+            label = f"copy of {stream.name} block {block}, {kind} fails"
+        job = await self.submit(queue, descriptor, label)
+        if job.result.status == Status.SUCCESS:
+            self.restate(job, Status.BUS_ERROR)
+        self.counts[f"{kind} errors"] += 1
+
+    async def record_fault(self):
+        """Fail the write of a record a little ahead of CRING_TAIL."""
+        host = self.bench.host
+        tail = await self.env.apb.read(REG_CRING_TAIL) & 0xFFFF
+        index = (tail + self.prng.randint(1, 3)) % host.cring_size
+        address = host.cring_base + RECORD_BYTES * index
+        self.record_faults.append(self.env.mem.inject_error(address, RECORD_BYTES, read=False, ids={RECORD_WRITE_ID}, bursts=1))
+        self.counts["record write errors"] += 1
+
+    def release_faults(self):
+        for stream, job, hold in list(self.fault_jobs):
+            if job.record is not None:
+                stream.holds.discard(hold)
+                self.fault_jobs.remove((stream, job, hold))
+
+    # Record cycles
+
+    def index_bus_logs(self):
+        """Index record writes by their first byte and descriptor reads by beat, for the logs not yet seen."""
+        log = self.env.mem.w.log
+        position = self.logged["w"]
+        while position < len(log) and (log[position].first_byte is not None or log[position].dropped):
+            txn = log[position]
+            if txn.id == RECORD_WRITE_ID:
+                self.record_writes[txn.first_byte] = txn
+            position += 1
+        self.logged["w"] = position
+        log = self.env.mem.r0.log
+        for txn in log[self.logged["r0"] :]:
+            if txn.id == CONTROL_READ_ID:
+                for address in range(txn.addr & ~(LINE_BYTES - 1), txn.end_addr, LINE_BYTES):
+                    self.descriptor_reads.setdefault(address, []).append(txn.issue_cycle)
+        self.logged["r0"] = len(log)
+
+    def check_cycles(self, job, record):
+        """The cycles field counts from dispatch to the record write, so it lies between 1 and the time from the descriptor read to the record's W beat."""
+        self.index_bus_logs()
+        host = self.bench.host
+        write = self.record_writes.get(host.cring_base + RECORD_BYTES * record.slot_index)
+        if write is None or write.first_cycle is None:
+            self.problem(f"{job.label}: no write of its record was seen")
+            return
+        if record.write_failed:
+            self.counts["records whose write failed"] += 1
+        undispatched = record.status == Status.ABORTED or job.record_tag == 0
+        if record.cycles == 0 and not undispatched:
+            self.problem(f"{job.label}: record cycles 0")
+        reads = [cycle for cycle in self.descriptor_reads.get(getattr(job, "address", -1), []) if cycle >= job.submitted - 8]
+        start = min(reads) if reads else job.submitted - 8
+        if record.cycles > write.first_cycle - start + 1:
+            self.problem(f"{job.label}: record cycles {record.cycles}, but only {write.first_cycle - start} cycles passed from its descriptor read to the record write")
+
+    # Enable
+
+    async def toggle_enable(self):
+        """Clear CTRL.ENABLE for a while: no ring may dispatch and CYCLES must stop, while dispatched jobs finish."""
+        if any(ring.abort is not None for ring in self.rings):
+            return
+        host = self.bench.host
+        apb = self.env.apb
+        await apb.write(REG_CTRL, 0)
+        await self.env.cycles(SETTLE_CYCLES)
+        heads = [await host.refresh_head(queue) for queue in range(RING_COUNT)]
+        cycles = await apb.read(REG_CYCLES)
+        until = self.env.cycle + self.prng.randint(300, 4000)
+        while self.env.cycle < until:
+            await self.env.cycles(200)
+            await self.bench.collect()
+        after = [await host.refresh_head(queue) for queue in range(RING_COUNT)]
+        if after != heads:
+            self.problem(f"HEAD moved from {heads} to {after} with CTRL.ENABLE clear")
+        counted = await apb.read(REG_CYCLES)
+        if counted != cycles:
+            self.problem(f"CYCLES moved from {cycles} to {counted} with CTRL.ENABLE clear")
+        await apb.write(REG_CTRL, CTRL_ENABLE)
+        self.counts["enable toggles"] += 1
+
+    # Completion ring
+
+    def quiet_rings(self):
+        return not self.migrations and not any(ring.busy or ring.paused for ring in self.rings)
+
+    async def fill_completions(self):
+        """Stop reading records until the completion ring is full, check the engine holds the rest back, then read them one at a time."""
+        if not self.quiet_rings():
+            return False
+        host = self.bench.host
+        size = host.cring_size
+        host.record_budget = 0
+
+        # Keep announcing decodes as the rings have room, until the completion ring is full
+        jobs = []
+        full = False
+        deadline = self.env.cycle + 400_000
+        while not full and len(jobs) < size + 8 and self.env.cycle < deadline:
+            stream = self.pick_stream(clean=True)
+            if stream is not None and await self.room(stream.ring):
+                slot = self.prng.choice(self.slots_for(stream.layout))
+                seq = stream.seq
+                qtok = self.prng.randint(1, min(4, MAX_ROWS // host.slots[slot].group))
+                start = self.prng.randint(0, max(0, seq.length - 2 * seq.page))
+                descriptor = self.bench.attention(seq, slot, self.rng, qtok=qtok, start=start, end=seq.length, qpos0=max(0, seq.length - qtok))
+                jobs.append(await self.submit(stream.ring, descriptor, f"decode on {stream.name} while records wait", stream))
+            else:
+                await self.env.cycles(200)
+            tail = await self.env.apb.read(REG_CRING_TAIL) & 0xFFFF
+            full = (tail + 1) % size == host.cring_head
+
+        # Wait for the rest of the records, which must fill the ring
+        while not full and self.env.cycle < deadline:
+            await self.env.cycles(300)
+            tail = await self.env.apb.read(REG_CRING_TAIL) & 0xFFFF
+            full = (tail + 1) % size == host.cring_head
+        if not full:
+            self.problem(f"completion ring of {size} not full by cycle {self.env.cycle} with {len(self.open_jobs())} jobs open")
+
+        # Nothing may be written while the ring is full
+        if full:
+            since = self.env.cycle
+            await self.env.cycles(self.prng.randint(1000, 4000))
+            self.index_bus_logs()
+            late = [txn for txn in self.env.mem.w.log if txn.id == RECORD_WRITE_ID and txn.issue_cycle > since]
+            again = await self.env.apb.read(REG_CRING_TAIL) & 0xFFFF
+            if late or again != tail:
+                self.problem(f"completion ring full at TAIL {tail}, but TAIL reads {again} and {len(late)} record writes followed")
+            self.counts["completion ring fills"] += 1
+            self.log.info("completion ring full at TAIL %d with %d jobs open", tail, len(self.open_jobs()))
+
+        # Read the records back one at a time
+        deadline = self.env.cycle + 1_000_000
+        while any(job.record is None for job in jobs) and self.env.cycle < deadline:
+            host.record_budget = 1
+            await self.bench.collect()
+            await self.env.cycles(self.prng.randint(20, 300))
+        host.record_budget = None
+        return True
+
+    # Reset
+
+    async def reset_phase(self):
+        """Reset the block with jobs in flight, check the reset state, program it again and carry on."""
+        if not self.quiet_rings():
+            return False
+        for _ in range(self.prng.randint(2, 6)):
+            await self.attention()
+        await self.env.cycles(self.prng.randint(0, 600))
+
+        # Reset the block and the memory paths together
+        await self.bench.collect()
+        lost = self.open_jobs()
+        await self.env.reset(self.prng.randint(2, 20))
+        for job in lost:
+            job.record = CompletionRecord(job.key[2], LOST, job.queue, job.index, 0, 0, 0, 0, 0, 0)
+        self.counts["jobs lost to the reset"] += len(lost)
+        self.log.info("reset at cycle %d with %d jobs open", self.env.cycle, len(lost))
+        await self.check_reset_state()
+
+        # Program the block again, with the model's slots back at generation 0
+        host = self.bench.host
+        self.old_rings.append((host.cring_base, host.cring_base + RECORD_BYTES * host.cring_size))
+        self.bench.engine.state = EngineState(build=self.build)
+        self.bench.engine.translations = TranslationTracker()
+        host.pending.clear()
+        self.rings = [RingControl() for _ in range(RING_COUNT)]
+        await self.program_rings()
+        await self.program_slots(again=True)
+        for stream in self.streams:
+            stream.holds = {hold for hold in stream.holds if not hold.startswith("abort")}
+            self.find_repairs(stream)
+        self.counts["resets"] += 1
+        return True
+
+    async def check_reset_state(self):
+        if int(self.dut.irq.value):
+            self.problem("irq high after reset")
+        for offset, register in sorted(register_map(self.build).items()):
+            if register.access == "WO":
+                continue
+            value = await self.env.apb.read(offset)
+            if value != register.reset:
+                self.problem(f"{register.name} reads 0x{value:x} after reset, expected 0x{register.reset:x}")
+
+        # Check the block starts nothing before it is enabled
+        counts = [len(port.log) for port in self.env.mem.ports]
+        await self.env.cycles(200)
+        if [len(port.log) for port in self.env.mem.ports] != counts or self.env.mem.busy():
+            self.problem("AXI traffic after reset with CTRL.ENABLE clear")
+
+    # Abort against a run without it
+
+    async def abort_replay(self):
+        """Run a batch of decodes with one ring aborted, then the same batch again without the abort, and compare."""
+        if not self.quiet_rings():
+            return False
+        host = self.bench.host
+        queue = self.prng.randrange(RING_COUNT)
+        batch = []
+        for number in range(self.prng.randint(6, 12)):
+            streams = [stream for stream in self.streams if stream.clean and (stream.ring == queue or number % 3)]
+            stream = self.prng.choice(streams) if streams else None
+            if stream is None or not await self.room(stream.ring):
+                continue
+            ring = stream.ring
+            slot = self.prng.choice(self.slots_for(stream.layout))
+            seq = stream.seq
+            qtok = self.prng.randint(1, min(MAX_QUERY_TOKENS, MAX_ROWS // host.slots[slot].group))
+            start = self.prng.randint(0, max(0, seq.length - 1))
+            descriptor = self.bench.attention(seq, slot, self.rng, qtok=qtok, start=start, end=seq.length, qpos0=max(0, seq.length - qtok))
+            batch.append(await self.submit(ring, descriptor, f"batch decode {number} on {stream.name} ring {ring}", stream))
+        await self.env.cycles(self.prng.randint(0, 1500))
+        await self.abort(queue)
+        watch = self.rings[queue].abort
+        deadline = self.env.cycle + 1_000_000
+        while (self.rings[queue].abort is not None or any(job.record is None for job in batch)) and self.env.cycle < deadline:
+            await self.advance()
+            await self.idle_short()
+        if watch is None or any(job.record is None for job in batch):
+            self.problem(f"abort of ring {queue} or its batch did not finish")
+            return True
+        aborted = {job.descriptor.sequence for job in watch.jobs if job.record.status == Status.ABORTED and isinstance(job.descriptor, AttentionDescriptor)}
+
+        # Run the batch again with fresh output buffers, leaving out sequences that still need repeats
+        total = len(batch)
+        batch = [job for job in batch if job.descriptor.sequence not in aborted]
+        again = []
+        for job in batch:
+            head_dim = host.slots[job.descriptor.slot].head_dim
+            descriptor = replace(job.descriptor, tag=host.take_tag(), out_addr=host.buffers.alloc(MAX_ROWS * head_dim * 2), lse_addr=host.buffers.alloc(MAX_ROWS * 4))
+            again.append(await self.submit(job.queue, descriptor, f"replay of {job.label}", job.stream))
+        await self.bench.wait(jobs=again)
+
+        # Compare the sequences that lost no job to the abort
+        compared = 0
+        for first, second in zip(batch, again):
+            config = host.slots[first.descriptor.slot]
+            rows = config.group * first.descriptor.qtok
+            out_bytes = 2 * rows * config.head_dim
+            same = (
+                first.record.status == second.record.status
+                and host.memory.read(first.descriptor.out_addr, out_bytes) == host.memory.read(second.descriptor.out_addr, out_bytes)
+                and host.memory.read(first.descriptor.lse_addr, 4 * rows) == host.memory.read(second.descriptor.lse_addr, 4 * rows)
+            )
+            if not same:
+                self.problem(f"{first.label}: status, outputs or LSE differ from the run without the abort of ring {queue}")
+            compared += 1
+        self.counts["jobs compared with a run without the abort"] += compared
+        self.log.info("abort of ring %d: %d of %d batch jobs bit-identical to the run without it", queue, compared, total)
+        return True
+
     # Loop
 
     def problem(self, text):
@@ -816,7 +1271,9 @@ class Mix:
             await self.advance_pause(queue)
         for move in list(self.migrations):
             await self.advance_migration(move)
+        self.release_faults()
         for stream in self.streams:
+            self.close_faults(stream)
             if not stream.holds:
                 self.find_repairs(stream)
                 if stream.repairs:
@@ -846,21 +1303,53 @@ class Mix:
             await self.drain()
         elif action == "abort":
             await self.abort()
+        elif action == "enable":
+            await self.toggle_enable()
+        elif action == "fault":
+            await self.fault()
         elif action == "memory":
             self.memory_profile()
         else:
             await self.idle()
 
+    async def run_phase(self, phase):
+        if phase == "reset":
+            done = await self.reset_phase()
+        elif phase == "fill completions":
+            done = await self.fill_completions()
+        else:
+            done = await self.abort_replay()
+        if done:
+            print(f"mix: {phase} phase done at cycle {self.env.cycle}", flush=True)
+        return done
+
     async def run(self):
         # Take one random action per step, after checking records and moving open procedures on
         names = list(ACTIONS)
         weights = [ACTIONS[name] for name in names]
+        pending = list(PHASES)
         for number in range(self.steps):
             await self.advance()
+            due = [phase for phase in pending if self.phase_steps[phase] <= number]
+            if due and await self.run_phase(due[0]):
+                pending.remove(due[0])
+                continue
             action = self.prng.choices(names, weights)[0]
             await self.step(action)
             if number % 10 == 0:
-                self.log.info("step %d of %d at cycle %d: %d jobs, %d open", number, self.steps, self.env.cycle, len(self.bench.jobs), len(self.open_jobs()))
+                print(f"mix: step {number} of {self.steps} at cycle {self.env.cycle}, {len(self.bench.jobs)} jobs, {len(self.open_jobs())} open", flush=True)
+
+        # Run the phases still due once the rings are quiet
+        deadline = self.env.cycle + 2_000_000
+        for ring in self.rings:
+            if ring.paused and ring.pause_until is not None:
+                ring.pause_until = self.env.cycle
+        for phase in pending:
+            while not await self.run_phase(phase):
+                if self.env.cycle > deadline:
+                    raise AssertionError(f"mix: no quiet moment for the {phase} phase ({self.env.describe()})")
+                await self.advance()
+                await self.idle_short()
         await self.finish()
 
     def busy(self):
@@ -887,10 +1376,14 @@ class Mix:
         # Collect once more after a quiet spell, so that a late duplicate record is seen
         await self.env.cycles(500)
         await self.bench.collect()
+        hits = sum(error.hits for error in self.record_faults)
+        if hits != self.counts["records whose write failed"] and not self.counts["resets"]:
+            self.problem(f"{hits} record writes failed, but {self.counts['records whose write failed']} records were read from failed writes")
         self.report()
         if self.problems:
             raise AssertionError("\n".join(self.problems[:8]))
-        self.bench.check()
+        self.bench.check(memory=False)
+        self.bench.check_memory(ignore=self.old_rings)
         await self.env.finish()
 
     async def idle_short(self):
@@ -900,7 +1393,7 @@ class Mix:
             pass
 
     def report(self):
-        statuses = Counter(Status(job.record.status).name.lower() for job in self.bench.jobs.values() if job.record is not None)
+        statuses = Counter(job.record.status_name.lower() for job in self.bench.jobs.values() if job.record is not None)
         self.log.info("seed %d: %d descriptors in %d cycles, statuses %s", self.seed, len(self.bench.jobs), self.env.cycle, dict(sorted(statuses.items())))
         self.log.info("actions: %s", dict(sorted(self.counts.items())))
         self.log.info("attention shapes (D, P, format, G, qtok): %d distinct", len(self.shapes))
