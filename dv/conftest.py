@@ -5,17 +5,13 @@ from pathlib import Path
 import pytest
 
 KNOWN_ISSUES = Path(__file__).with_name("known_issues.txt")
-TOP_TESTS = Path(__file__).with_name("tests")
+DURATIONS = Path(__file__).with_name("durations.txt")
 
-# Cases that run longest go out to the workers first
-LONG_CASES = (
-    "test_targets.py::test_targets[default-accuracy_against_fp64]",
-    "test_migration.py::test_migration[default-migration_target]",
-    "test_targets.py::test_targets[default-utilization_target]",
-    "test_migration.py::test_migration[small-migration_target]",
-    "test_targets.py::test_targets[default-utilization_head_dim_64]",
-    "test_decode.py::test_decode[default-decode_long_context]",
-)
+# Unit files whose items share one build, so they must run on one worker
+SHARED_BUILD_FILES = ("dv/units/arith/test_arith.py", "dv/units/ctrl/test_ctrl.py")
+
+# Guess for an item with no recorded time
+UNKNOWN_SECONDS = 5.0
 
 
 FAILURE_TEXT = pytest.StashKey[str]()
@@ -36,31 +32,46 @@ def read_known_issues(path=KNOWN_ISSUES):
     return issues
 
 
-def rank(item):
-    """Sort key: long cases first, then unit testbench files, which run whole on one worker, then the rest."""
-    name = item.nodeid.split("/")[-1]
-    if name in LONG_CASES:
-        return (0, LONG_CASES.index(name))
-    if item.nodeid.startswith("dv/units/"):
-        return (1, 0)
-    if TOP_TESTS in Path(item.path).parents and item.get_closest_marker("sim"):
-        return (2, 0)
-    return (3, 0)
+def read_durations(path=DURATIONS):
+    """Map each pytest node id to its recorded run time in seconds."""
+    durations = {}
+    if not path.is_file():
+        return durations
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            seconds, node = line.split(None, 1)
+            durations[node.strip()] = float(seconds)
+    return durations
+
+
+def scope(nodeid):
+    """Work unit of an item: one unit build, or the item alone.
+
+    A unit testbench file builds once per parameter set, named by its id up to the first
+    dash, and the items of one build must share a worker because the build is not locked.
+    """
+    path, _, rest = nodeid.partition("::")
+    if not path.startswith("dv/units/"):
+        return nodeid
+    if path in SHARED_BUILD_FILES or "[" not in rest:
+        return path
+    return f"{path}::{rest.split('[', 1)[1].rstrip(']').split('-', 1)[0]}"
 
 
 def pytest_xdist_make_scheduler(config, log):
-    """Send each unit testbench file to one worker, because its build is not shared, and every other item alone.
+    """Hand out the work units in collection order, which puts the longest first.
 
     pytest-xdist 3.8 cannot group by mark under pytest 9, which names items differently.
     """
     from xdist.scheduler import LoadScopeScheduling
 
-    class UnitFileScheduling(LoadScopeScheduling):
+    class UnitBuildScheduling(LoadScopeScheduling):
         def _split_scope(self, nodeid):
-            path = nodeid.split("::", 1)[0]
-            return path if path.startswith("dv/units/") else nodeid
+            return scope(nodeid)
 
-    return UnitFileScheduling(config, log)
+    # Keep the order of the sorted collection, because xdist would put the largest units first
+    config.option.loadscopereorder = False
+    return UnitBuildScheduling(config, log)
 
 
 @pytest.hookimpl(tryfirst=True)
@@ -73,7 +84,15 @@ def pytest_collection_modifyitems(config, items):
             item.add_marker(pytest.mark.xfail(reason=f"known issue: {reason}", strict=True))
             if text:
                 item.stash[FAILURE_TEXT] = text
-    items.sort(key=rank)
+
+    # Start the longest work units first, so that no long one is left for the end
+    durations = read_durations()
+    totals = {}
+    for item in items:
+        key = scope(item.nodeid)
+        totals[key] = totals.get(key, 0.0) + durations.get(item.nodeid, UNKNOWN_SECONDS)
+    order = {item.nodeid: index for index, item in enumerate(items)}
+    items.sort(key=lambda item: (-totals[scope(item.nodeid)], scope(item.nodeid), order[item.nodeid]))
 
 
 @pytest.hookimpl(hookwrapper=True)
