@@ -53,11 +53,11 @@ SEEDS ?= 10
 FIRST_SEED ?= 1
 REGRESS_BUILDS ?= default small
 
-.PHONY: all lint lint-cells lint-top lint-sweep lint-point elab elab-sweep elab-point test formal mutants model clean regress sweep
+.PHONY: all lint lint-cells lint-builds lint-sweep lint-point elab elab-sweep elab-point test test-builds test-small durations targets formal mutants model clean regress sweep
 
 all: lint test elab
 
-lint: lint-cells lint-top lint-sweep
+lint: lint-cells lint-builds
 
 lint-cells:
 	@mkdir -p $(BUILD)/lint/cells
@@ -70,82 +70,63 @@ lint-cells:
 	  $(SLANG) -Werror -q --top $$top $$parameters $(CELL_LISTS); \
 	done
 
-lint-top:
-	@mkdir -p $(BUILD)/lint
-	@for build in $(BUILDS); do \
-	  echo "lint: verilator, $$build build"; \
-	  $(VERILATOR) --lint-only -Wall --assert --quiet --Mdir $(BUILD)/lint/$$build \
-	    --top-module sk_top $(LINT_WAIVERS) -f rtl/build_$$build.f $(SIM_LIST) $(CHECKER_LIST); \
-	  echo "lint: slang, $$build build"; \
-	  $(SLANG) -Werror -q --top sk_top -f rtl/build_$$build.f $(SIM_LIST) $(CHECKER_LIST); \
-	done
-
-# Lint every sweep point in parallel, one log per point
-lint-sweep:
+# Lint the shipped builds and every sweep point, SWEEP_JOBS at a time, one log each
+lint-builds:
 	@mkdir -p $(BUILD)/lint/sweep
 	@started=$$(date +%s); \
-	printf '%s\n' $(SWEEP_POINTS) | xargs -P $(SWEEP_JOBS) -I{} $(MAKE) -s --no-print-directory lint-point POINT={}; \
-	echo "lint: $(words $(SWEEP_POINTS)) sweep points in $$(( $$(date +%s) - started )) s"
+	printf '%s\n' $(BUILDS) $(SWEEP_POINTS) | xargs -P $(SWEEP_JOBS) -I{} $(MAKE) -s --no-print-directory lint-point POINT={}; \
+	echo "lint: $(words $(BUILDS)) builds and $(words $(SWEEP_POINTS)) sweep points in $$(( $$(date +%s) - started )) s"
 
+lint-sweep:
+	@$(MAKE) -s --no-print-directory lint-builds BUILDS=
+
+# POINT is a shipped build (default, small) or a sweep point (NAME=VALUE on the default build)
 lint-point:
-	@test -n "$(POINT)" || { echo "lint-point: set POINT=NAME=VALUE"; exit 1; }
-	@log=$(BUILD)/lint/sweep/$(POINT).log; \
-	if $(VERILATOR) --lint-only -Wall --assert --quiet --Mdir $(BUILD)/lint/sweep/$(POINT) --top-module sk_top -G$(POINT) \
-	    $(LINT_WAIVERS) -f rtl/build_default.f $(SIM_LIST) $(CHECKER_LIST) > $$log 2>&1 \
-	  && $(SLANG) -Werror -q --top sk_top -G$(POINT) -f rtl/build_default.f $(SIM_LIST) $(CHECKER_LIST) >> $$log 2>&1; then \
-	  echo "lint: verilator and slang pass at $(POINT)"; \
+	@test -n "$(POINT)" || { echo "lint-point: set POINT to a build or NAME=VALUE"; exit 1; }
+	@mkdir -p $(BUILD)/lint/sweep
+	@case "$(POINT)" in \
+	  *=*) sources="-G$(POINT) -f rtl/build_default.f"; log=$(BUILD)/lint/sweep/$(POINT).log ;; \
+	  *) sources="-f rtl/build_$(POINT).f"; log=$(BUILD)/lint/$(POINT).log ;; \
+	esac; \
+	if $(VERILATOR) --lint-only -Wall --assert --quiet --Mdir $(BUILD)/lint/points/$(POINT) --top-module sk_top \
+	    $(LINT_WAIVERS) $$sources $(SIM_LIST) $(CHECKER_LIST) > $$log 2>&1 \
+	  && $(SLANG) -Werror -q --top sk_top $$sources $(SIM_LIST) $(CHECKER_LIST) >> $$log 2>&1; then \
+	  echo "lint: verilator and slang pass on $(POINT)"; \
 	else \
 	  echo "lint: $(POINT) FAILED:"; cat $$log; exit 1; \
 	fi
 
-# List latches by output wire, and keep only those a waiver line names
-elab: elab-sweep
-	@mkdir -p $(BUILD)/elab
+# Elaborate the shipped builds and every sweep point, SWEEP_JOBS at a time, the largest first
+elab:
+	@mkdir -p $(BUILD)/elab/sweep
 	@test -f $(LATCH_WAIVERS) || { echo "elab: $(LATCH_WAIVERS) is missing"; exit 1; }
 	@if awk '!/^#/ && NF == 1' $(LATCH_WAIVERS) | grep -q .; then \
 	  echo "elab: every latch waiver needs a reason"; exit 1; \
 	fi
-	@for build in $(BUILDS); do \
-	  echo "elab: yosys, $$build build"; \
-	  out=$(BUILD)/elab/$$build; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $$out.log -p " \
-	    read_slang --top sk_top -f rtl/build_$$build.f $(SIM_LIST); \
-	    hierarchy -top sk_top; \
-	    proc; \
-	    tee -q -o $$out.latches select -list t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u %co:+[Q] w:* %i; \
-	    check -assert; \
-	    tee -q -o $$out.stat stat" \
-	    || { echo "elab: yosys failed on the $$build build, see $$out.log"; exit 1; }; \
-	  awk '!/^#/ && NF > 1 { print $$1 }' $(LATCH_WAIVERS) > $$out.waived; \
-	  latches=$$(grep -v -F -f $$out.waived $$out.latches | grep -c . || true); \
-	  cells=$$(awk '$$2 == "cells" { print $$1; exit }' $$out.stat); \
-	  if [ "$$latches" -ne 0 ]; then \
-	    echo "elab: $$build build has latches without a waiver:"; \
-	    grep -v -F -f $$out.waived $$out.latches; \
-	    exit 1; \
-	  fi; \
-	  echo "elab: $$build build has $$cells cells, no unwaived latch, loop, undriven or multiply driven net"; \
-	done
-
-# Elaborate every sweep point in parallel with the same checks as the shipped builds
-elab-sweep:
-	@mkdir -p $(BUILD)/elab/sweep
 	@started=$$(date +%s); \
-	printf '%s\n' $(SWEEP_POINTS) | xargs -P $(SWEEP_JOBS) -I{} $(MAKE) -s --no-print-directory elab-point POINT={}; \
-	echo "elab: $(words $(SWEEP_POINTS)) sweep points in $$(( $$(date +%s) - started )) s"
+	printf '%s\n' $(BUILDS) $(SWEEP_POINTS) | xargs -P $(SWEEP_JOBS) -I{} $(MAKE) -s --no-print-directory elab-point POINT={}; \
+	echo "elab: $(words $(BUILDS)) builds and $(words $(SWEEP_POINTS)) sweep points in $$(( $$(date +%s) - started )) s"
 
+elab-sweep:
+	@$(MAKE) -s --no-print-directory elab BUILDS=
+
+# List latches by output wire, and keep only those a waiver line names
 elab-point:
-	@test -n "$(POINT)" || { echo "elab-point: set POINT=NAME=VALUE"; exit 1; }
+	@test -n "$(POINT)" || { echo "elab-point: set POINT to a build or NAME=VALUE"; exit 1; }
+	@mkdir -p $(BUILD)/elab/sweep
 	@test -f $(LATCH_WAIVERS) || { echo "elab: $(LATCH_WAIVERS) is missing"; exit 1; }
-	@out=$(BUILD)/elab/sweep/$(POINT); \
+	@case "$(POINT)" in \
+	  *=*) sources="-G$(POINT) -f rtl/build_default.f"; out=$(BUILD)/elab/sweep/$(POINT) ;; \
+	  *) sources="-f rtl/build_$(POINT).f"; out=$(BUILD)/elab/$(POINT) ;; \
+	esac; \
 	TMPDIR=/tmp $(YOSYS) -q -l $$out.log -p " \
-	  read_slang --top sk_top -G$(POINT) -f rtl/build_default.f $(SIM_LIST); \
+	  read_slang --top sk_top $$sources $(SIM_LIST); \
 	  hierarchy -top sk_top; \
 	  proc; \
 	  tee -q -o $$out.latches select -list t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u %co:+[Q] w:* %i; \
 	  check -assert; \
 	  tee -q -o $$out.stat stat" > /dev/null \
-	  || { echo "elab: yosys failed at $(POINT), see $$out.log"; exit 1; }; \
+	  || { echo "elab: yosys failed on $(POINT), see $$out.log"; exit 1; }; \
 	awk '!/^#/ && NF > 1 { print $$1 }' $(LATCH_WAIVERS) > $$out.waived; \
 	latches=$$(grep -v -F -f $$out.waived $$out.latches | grep -c . || true); \
 	cells=$$(awk '$$2 == "cells" { print $$1; exit }' $$out.stat); \
@@ -156,16 +137,30 @@ elab-point:
 	fi; \
 	echo "elab: $(POINT) has $$cells cells, no unwaived latch, loop, undriven or multiply driven net"
 
-# Build both shipped designs first, because every top-level item shares them, then run
-# every item in parallel. Each unit testbench file stays on one worker, which builds it.
+# Build both shipped designs once, because every top-level item shares them
+test-builds:
+	@printf '%s\n' $(BUILDS) | SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-$(TEST_BUILD_JOBS)} \
+	  xargs -P 2 -I{} $(PYTHON) dv/tb/sk_tb/runner.py {}
+
+# Run every item in parallel, the longest first. On the small build only the cases listed in
+# dv/tests/conftest.py run, and make test-small runs the rest.
 test:
 	@mkdir -p $(BUILD)/test
 	@rm -f $${SK_BUILD_DIR:-$(BUILD)/sim}/figures.txt
-	@printf '%s\n' $(BUILDS) | SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-$(TEST_BUILD_JOBS)} \
-	  xargs -P 2 -I{} $(PYTHON) dv/tb/sk_tb/runner.py {} || echo "test: a shipped build failed, so its items will fail"
-	status=0; SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-2} \
+	@$(MAKE) --no-print-directory test-builds || echo "test: a shipped build failed, so its items will fail"
+	status=0; SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-2} SK_SMALL_CASES=ci \
 	  $(PYTHON) -m pytest -q dv --junitxml=$(BUILD)/test/junit.xml $(PYTEST_ARGS) || status=$$?; \
 	  cat $${SK_BUILD_DIR:-$(BUILD)/sim}/figures.txt 2>/dev/null || true; exit $$status
+
+# Every top-level case on the small build, including those make test leaves out
+test-small:
+	@mkdir -p $(BUILD)/test
+	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-$(TEST_BUILD_JOBS)} \
+	  $(PYTHON) -m pytest -q dv/tests -k "small-" --junitxml=$(BUILD)/test/small.xml $(PYTEST_ARGS)
+
+# Record the item times of the last make test, which set the order in which items start
+durations:
+	$(PYTHON) scripts/durations.py $(BUILD)/test/junit.xml dv/durations.txt
 
 # Measure the requirements' targets on the default build alone
 targets:
