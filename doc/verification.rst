@@ -70,4 +70,27 @@ Each sweep point moves one parameter away from the default build:
      - 16, 64 (256)
 
 
-``make lint`` and ``make elab`` check every point with the same tools and waivers as the shipped builds, six points at a time (``SWEEP_JOBS``). One point takes about 30 s of CPU time in Verilator lint and 85 s in Yosys, with a peak of 1.8 GB. ``make sweep`` runs outside CI. It builds every point and runs one selection of jobs on it: a decode at each head dimension the build allows, causal and windowed prefill with new rows, decode steps that append one row, FP8 reads and appends, decode over compressed pages, and a page migration with its invalidation while decode jobs run. Memory latency is kept at 24 to 56 cycles, so that all ten points can be simulated in one run. Every job is checked against the model, and a digest of each job's status, masked rows, outputs and LSE must equal the default build's. A decode above the point's MAX_HEAD_DIM is the only job a point may leave out. ``SWEEP_SELECT`` passes a pytest ``-k`` expression to run some points only (for example ``SWEEP_SELECT=l64_`` for LANES=64), and ``SWEEP_SIM_JOBS`` (2) sets how many run at once.
+``make lint`` and ``make elab`` check every point with the same tools and waivers as the shipped builds, and in the same parallel run, ``SWEEP_JOBS`` (6) builds at a time. One point takes about 55 s of CPU time in Verilator lint and slang and 85 s in Yosys, with a peak of 1.8 GB. ``make sweep`` runs outside CI. It builds every point and runs one selection of jobs on it: a decode at each head dimension the build allows, causal and windowed prefill with new rows, decode steps that append one row, FP8 reads and appends, decode over compressed pages, and a page migration with its invalidation while decode jobs run. Memory latency is kept at 24 to 56 cycles, so that all ten points can be simulated in one run. Every job is checked against the model, and a digest of each job's status, masked rows, outputs and LSE must equal the default build's. A decode above the point's MAX_HEAD_DIM is the only job a point may leave out. ``SWEEP_SELECT`` passes a pytest ``-k`` expression to run some points only (for example ``SWEEP_SELECT=l64_`` for LANES=64), and ``SWEEP_SIM_JOBS`` (2) sets how many run at once.
+
+Sweep results
+~~~~~~~~~~~~~
+
+The table gives the last ``make sweep`` result of every point. A point passes when every job matches the model and its digest equals the default build's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Result
+     - RTL commit, date
+   * - LANES=64
+     - bit-identical to the default build and the model
+     - RTL before d96477c, 2026-12-20
+   * - LANES=128, LANES=256
+     - not simulated. Both builds were started on d96477c on 2026-12-21 and did not finish their runs in the time available
+     - none
+   * - MAX_HEAD_DIM=64, MAX_HEAD_DIM=128, MAX_BURSTS=1, MAX_BURSTS=2, MAX_BURSTS=4, BTC_ENTRIES=16, BTC_ENTRIES=64
+     - not simulated
+     - none
+
+The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs twelve top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.

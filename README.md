@@ -32,7 +32,7 @@ Samarkand-PAE is a paged-attention engine for large-language-model inference, wr
 
 ## Features
 
-Every unit of the architecture is built and integrated in `sk_top`. Each feature below is exercised by the named top-level tests (`dv/tests`), on the default and the smallest build, and by the random mix (`test_mix.py`).
+Every unit of the architecture is built and integrated in `sk_top`. Each feature below is exercised by the named top-level tests (`dv/tests`), on the default and the smallest build (`make test-small`), and by the random mix (`test_mix.py`).
 
 | Feature | Top-level tests |
 |---|---|
@@ -60,19 +60,46 @@ bash .ci/run
 
 | Target | In CI | What it does |
 |---|---|---|
-| `make lint` | yes | Verilator `-Wall` and slang on the default and the smallest build and on ten sweep points, checkers included |
-| `make test` | yes | every unit, model and top-level test (`pytest dv`), one item per cocotb case, known issues as strict expected failures |
+| `make lint` | yes | Verilator `-Wall` and slang on the common cells at their parameter corners, on the default and the smallest build and on ten sweep points, checkers included |
+| `make test` | yes | every unit, model and top-level test (`pytest dv`), one item per cocotb case, known issues as strict expected failures, the longest items first. On the smallest build it runs only the cases listed in `dv/tests/conftest.py` |
 | `make elab` | yes | Yosys `read_slang` on both builds and the sweep points: no unwaived latch, combinational loop, undriven or multiply driven net |
 | `make formal` | yes | the SymbiYosys proofs of `dv/formal` |
-| `make mutants` | yes | the mutants of `dv/mutants/mutants.csv` whose recorded run times fit the CI budget, and every cited equivalence proof (`MUTANT_BUDGET=` runs every row) |
+| `make mutants` | yes | the mutants of `dv/mutants/mutants.csv` whose recorded run times fit the budget, and every cited equivalence proof (`MUTANT_BUDGET=` runs every row) |
+| `make test-small` | no | every top-level case on the smallest build |
 | `make targets` | no | the target measurements alone, on the default build |
 | `make regress SEEDS=N` | no | N seeds of the random mix, with the count of passing and failing seeds |
-| `make sweep` | no | every sweep point, compared with the default build and the model |
+| `make sweep` | no | every sweep point, compared with the default build and the model. Only LANES=64 has been simulated (bit-identical, 2026-12-20, on the RTL before d96477c), see `doc/verification.rst` |
+| `make durations` | no | records the item times of the last `make test` in `dv/durations.txt`, from which `make test` orders its items |
 | `make model` | no | the Murphi models (needs Debian's `rumur`) |
 | `make synth-units`, `make synth` | no | synthesis and timing of each unit and cell, and of `sk_top`, on ASAP7 |
 | `make layout` | no | place and route of the reduced `sk_top` with the stock flow, and its report |
 
 The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16).
+
+### CI run time
+
+On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutants one after another on three eighths of the cores (three of eight) and `make test` beside them on the rest. With fewer cores it runs those four first and then `make test`, each on every core. `make test` starts the work units with the longest recorded times first. A unit testbench build with its items is one work unit, and every top-level item is one. The budget that `.ci/run` passes to `make mutants` is divided by the job count, so every machine runs the same rows, those whose recorded times add up to 720 s.
+
+These checks were moved out of CI because each repeats a check that CI still runs:
+
+| Moved out | Make target | Kept in CI |
+|---|---|---|
+| 49 of the 61 top-level cases on the smallest build | `make test-small` | every case on the default build, and 12 cases on the smallest build for its own parameters (MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16, LANES=64) and for the mix seeds |
+| mutant rows beyond 720 s of recorded run time | `make mutants MUTANT_BUDGET=` | the quickest rows within 720 s and every equivalence proof |
+
+The target measurements stay in CI. The table below gives the CPU time of each part of CI. The estimate assumes a machine that runs nothing else.
+
+| Part | CPU time | Source of the figure |
+|---|---|---|
+| `make lint` | 663 s | `make lint SWEEP_JOBS=1` on d9e8661, 2026-12-21 |
+| `make elab` | about 1,080 s | 85 s per sweep point and about 230 s for both builds, `make elab` on 09d310a |
+| `make formal` | about 390 s | proof times of `.ci/run` on 09d310a |
+| `make mutants` | about 1,480 s | 720 s of rows and about 760 s for the nine equivalence proofs |
+| shipped builds of `make test` | at most 2,000 s | 169 s and 84 s on eight cores, `.ci/run` on 09d310a |
+| items of `make test` | 5,588 s | recorded times (`dv/durations.txt`) of the 250 items that CI runs |
+| sum | about 11,200 s | |
+
+On 2 cores you should expect about 95 minutes, including a minute for the packages. On 8 cores the three cores of lint, elab, formal and mutants need about 22 minutes and `make test` about 25 minutes on its five, because the longest item (`test_arrays[l512_d256-random_jobs]`, 1,179 s) bounds it, so `.ci/run` should take about 26 minutes.
 
 ## Measured results
 
@@ -122,4 +149,4 @@ Synthesis runs (`syn/run.sh`, the unit step of `make synth-units`) are taken bef
 - The random mix runs seeds 1 and 2 on both builds in CI, with short seeds (14 to 35 descriptors). It injects bus errors only on KV reads of one page and on output writes, never resets in mid-traffic, never fills the completion ring and does not check the record's cycle count, and it checks an abort's bystanders against the model, not against a rerun without the abort.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
 - A probe that released reset on a clock edge tripped the `sk_reg_slice_chk` assertion in the fetch engine. It was not investigated.
-- `.ci/run` runs longer than the 30-minute aim on 8 cores. On 09d310a, `make lint` took 4 minutes, `make test` 29 minutes (296 passed, 1 expected failure; the unit testbench files run last, one worker each, and form a long serial tail) and the sweep-point elaboration 5 minutes, before the proofs (about 7 minutes) and the mutants (about 8 minutes). On a 2-core machine this can approach the 120-minute limit.
+- `.ci/run` has not been run since `make test` ran a selection on the smallest build and the checks began to run beside it. Its time in Build and test is an estimate from the recorded figures.
