@@ -23,6 +23,7 @@ DEFAULT_SIM_TIMEOUT = 3600
 DEFAULT_SEED = 1
 DEFAULT_OPT_FAST = "-O1"
 DEFAULT_PUBLIC = "ports"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
 
 for folder in TB_DIRS:
     if str(folder) not in sys.path:
@@ -270,8 +271,13 @@ def public_signals():
     return value
 
 
+def coverage_enabled():
+    """SK_COVERAGE=1 builds coverage-instrumented models into their own folders."""
+    return os.environ.get("SK_COVERAGE", "0") == "1"
+
+
 def build_args(jobs):
-    return [
+    args = [
         "-Wall",
         "--assert",
         "--x-assign",
@@ -281,6 +287,7 @@ def build_args(jobs):
         "--verilate-jobs",
         str(jobs),
     ]
+    return args + COVERAGE_ARGS if coverage_enabled() else args
 
 
 def _tool_versions():
@@ -317,7 +324,7 @@ def _locked(folder):
 
 
 def build_dir_for(config, waves=False):
-    return build_root() / (config.name + ("_waves" if waves else ""))
+    return build_root() / (config.name + ("_waves" if waves else "") + ("_cov" if coverage_enabled() else ""))
 
 
 def build(config=DEFAULT_BUILD, waves=False, checkers=True):
