@@ -15,3 +15,5 @@ rtl/checkers/sk_kv_fetch_rob_prop_chk.sv
 rtl/checkers/sk_queue_table_prop_chk.sv
 rtl/checkers/sk_score_drain_prop_chk.sv
 rtl/checkers/sk_prop_chk_bind.sv
+rtl/checkers/sk_top_cover_chk.sv
+rtl/checkers/sk_bind_top.sv

@@ -60,4 +60,11 @@ module sk_append_copy_copy_chk
   assert property (ev_valid |-> ev_format == FMT_BF16 || ev_format == FMT_COMP)
   else $error("copy result format is neither BF16 nor compressed");
 
+  // Compress results
+  cover_compressed :
+  cover property (report_load && compress && !fallback);
+
+  cover_raw_fallback :
+  cover property (report_load && fallback);
+
 endmodule

@@ -100,13 +100,14 @@ bind sk_queue_table sk_queue_table_chk u_table_chk (
 );
 
 bind sk_queue_record sk_queue_record_chk u_record_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .record_start(record_start),
-    .ring_full   (ring_full),
-    .b_valid     (record_wr.b_valid),
-    .order_valid (order_valid),
-    .issue_tail  (issue_tail),
-    .cring_tail  (cring_tail),
-    .index_mask  (index_mask)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .record_start  (record_start),
+    .ring_full     (ring_full),
+    .b_valid       (record_wr.b_valid),
+    .order_valid   (order_valid),
+    .issue_tail    (issue_tail),
+    .cring_tail    (cring_tail),
+    .index_mask    (index_mask),
+    .record_waiting(|complete)
 );

@@ -34,7 +34,11 @@ bind sk_bt_walker sk_bt_walker_chk #(
     .epoch           (epoch),
     .in_use          (u_fence.in_use),
     .added           ('{u_fence.g_count[0].added, u_fence.g_count[1].added}),
-    .removed         ('{u_fence.g_count[0].removed, u_fence.g_count[1].removed})
+    .removed         ('{u_fence.g_count[0].removed, u_fence.g_count[1].removed}),
+    .lookup_hit      (l1_lookup_valid && hit),
+    .rewalk          (|rewalk),
+    .commit_stale    (commit_stale),
+    .fill_busy       (|fill_pending)
 );
 
 bind sk_kv_fetch sk_kv_fetch_chk u_kv_fetch_chk (
@@ -95,5 +99,7 @@ bind sk_kv_fetch sk_kv_fetch_chk u_kv_fetch_chk (
     .release_busy(u_xlat.release_held ? u_xlat.out_held[u_xlat.release_index] :
                                         u_xlat.out_now[u_xlat.release_index]),
     .split(u_xlat.split),
-    .held(u_xlat.held)
+    .held(u_xlat.held),
+    .bursts_full({&g_plane[1].u_rob.region_flight, &g_plane[0].u_rob.region_flight}),
+    .rob_full({!g_plane[1].u_rob.region_free, !g_plane[0].u_rob.region_free})
 );

@@ -36,7 +36,11 @@ module sk_bt_walker_chk
     input logic [    EPOCH_W-1:0] epoch,
     input logic [USE_COUNT_W-1:0] in_use          [2],
     input logic [USE_COUNT_W-1:0] added           [2],
-    input logic [USE_COUNT_W-1:0] removed         [2]
+    input logic [USE_COUNT_W-1:0] removed         [2],
+    input logic                   lookup_hit,
+    input logic                   rewalk,
+    input logic                   commit_stale,
+    input logic                   fill_busy
 );
 
   default clocking @(posedge clk);
@@ -107,5 +111,31 @@ module sk_bt_walker_chk
                      {1'b0, in_use[index]} + {1'b0, added[index]} < {1'b1, USE_COUNT_W'(0)})
     else $error("translation count of an epoch left its range");
   end
+
+  // Lookups and walks
+  cover_hit :
+  cover property (lookup_hit);
+
+  cover_miss :
+  cover property (miss_valid && !miss_merge);
+
+  cover_merge :
+  cover property (miss_valid && miss_merge);
+
+  cover_four_walks :
+  cover property (free_walks == '0);
+
+  cover_rewalk_invalid :
+  cover property (rewalk);
+
+  // Invalidations against walks and fills
+  cover_walk_meets_invalidation :
+  cover property (commit_valid && commit_stale);
+
+  cover_fill_straddles_invalidation :
+  cover property (apply && fill_busy);
+
+  cover_epoch_flip_held :
+  cover property (apply && in_use[epoch] != '0);
 
 endmodule

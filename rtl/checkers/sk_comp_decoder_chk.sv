@@ -33,7 +33,10 @@ module sk_comp_decoder_chk
     input logic                        stage_valid,
     input logic                        stage_ready,
     input logic [           LANES-1:0] lane_pending,
-    input logic [     LEVEL_WIDTH-1:0] lane_level    [LANES]
+    input logic [     LEVEL_WIDTH-1:0] lane_level     [LANES],
+    input logic                        first_escape,
+    input logic [                 2:0] first_parameter,
+    input logic                        first_halve
 );
 
   localparam logic [LEVEL_WIDTH-1:0] MinLevel = 7'd24;
@@ -118,5 +121,21 @@ module sk_comp_decoder_chk
     assert property (decode_fire && lane_pending[lane] |-> lane_level[lane] <= MaxPendingLevel)
     else $error("lane %0d takes a word above %0d bits", lane, MaxPendingLevel);
   end
+
+  // Codes seen by lane 0
+  cover_escape :
+  cover property (decode_fire && first_escape);
+
+  for (genvar k = 0; k < 8; k++) begin : g_parameter
+    cover_rice_parameter :
+    cover property (decode_fire && !first_escape && first_parameter == 3'(k));
+  end
+
+  cover_sum_halving :
+  cover property (decode_fire && first_halve);
+
+  // Plane command ahead of its words
+  cover_start_words_empty :
+  cover property (start && beat_count == '0);
 
 endmodule

@@ -184,4 +184,13 @@ module sk_finalize_arb_chk
     else $error("more write responses than bursts for a client");
   end
 
+  // Backpressure on every client
+  for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_stall
+    cover_aw_stall :
+    cover property (client_aw_valid[client] && !client_aw_ready[client]);
+
+    cover_w_stall :
+    cover property (client_w_valid[client] && !client_w_ready[client]);
+  end
+
 endmodule

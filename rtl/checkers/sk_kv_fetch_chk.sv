@@ -46,7 +46,9 @@ module sk_kv_fetch_chk
     input logic                                       release_valid,
     input logic                                       release_busy,
     input logic      [TRANSLATIONS-1:0]               split,
-    input logic      [TRANSLATIONS-1:0]               held
+    input logic      [TRANSLATIONS-1:0]               held,
+    input logic      [             1:0]               bursts_full,
+    input logic      [             1:0]               rob_full
 );
 
   // Stay quiet until the first reset, because a clock rising from X at time 0 is an edge.
@@ -134,6 +136,18 @@ module sk_kv_fetch_chk
     assert_job_end_alone :
     assert property (beat_valid[port] && beat_job_end[port] |-> !beat_sop[port] && !beat_eop[port])
     else $error("job end beat marked as plane data");
+
+    // Read IDs and burst depth
+    for (genvar id = 0; id < 16; id++) begin : g_id
+      cover_read_id :
+      cover property (arvalid[port] && arready[port] && arid[port] == AXI_ID_W'(id));
+    end
+
+    cover_bursts_full :
+    cover property (bursts_full[port]);
+
+    cover_rob_full :
+    cover property (rob_full[port]);
   end
 
   // Side read requests are 1 to 64 beats inside one 4 KiB page

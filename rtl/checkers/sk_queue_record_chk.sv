@@ -11,7 +11,8 @@ module sk_queue_record_chk
     input logic                    order_valid,
     input logic [RING_INDEX_W-1:0] issue_tail,
     input logic [RING_INDEX_W-1:0] cring_tail,
-    input logic [RING_INDEX_W-1:0] index_mask
+    input logic [RING_INDEX_W-1:0] index_mask,
+    input logic                    record_waiting
 );
 
   default clocking @(posedge clk);
@@ -31,5 +32,8 @@ module sk_queue_record_chk
   assert_outstanding_bound :
   assert property (((issue_tail - cring_tail) & index_mask) <= RING_INDEX_W'(JOBS))
   else $error("more records in flight than table entries");
+
+  cover_ring_full_waiting :
+  cover property (ring_full && record_waiting);
 
 endmodule
