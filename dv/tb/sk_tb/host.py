@@ -10,6 +10,8 @@ import ml_dtypes
 import numpy as np
 from cocotb.triggers import ClockCycles
 
+from .coverage import BINS
+
 BF16 = np.dtype(ml_dtypes.bfloat16)
 E4M3 = np.dtype(ml_dtypes.float8_e4m3fn)
 LINE_BYTES = 64
@@ -572,6 +574,7 @@ class Host:
             await self.apb.write(slot_register(slot, offset), value)
         self.slots[slot] = config
         if commit:
+            BINS.slot_commit(self, slot)
             await self.apb.write(slot_register(slot, SLOT_COMMIT), 1)
             self.generations[slot] = await self.apb.read(slot_register(slot, SLOT_GENERATION))
         return self.generations[slot]
@@ -727,6 +730,7 @@ class Host:
         self.memory.write(self.rings[queue] + DESCRIPTOR_BYTES * index, descriptor.encode())
         self.tails[queue] = (index + 1) % self.ring_size[queue]
         self.pending[(queue, index)] = descriptor
+        BINS.descriptor(self, descriptor)
         return index
 
     async def doorbell(self, queue):
@@ -767,6 +771,7 @@ class Host:
             record = CompletionRecord.decode(raw, self.cring_head)
             record.write_failed = failed is not None
             found.append(record)
+            BINS.record(record)
             self.pending.pop((record.queue, record.ring_index), None)
             self.cring_head = (self.cring_head + 1) % self.cring_size
         if found:
