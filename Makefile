@@ -53,7 +53,7 @@ SEEDS ?= 10
 FIRST_SEED ?= 1
 REGRESS_BUILDS ?= default small
 
-.PHONY: all lint lint-cells lint-builds lint-sweep lint-point elab elab-sweep elab-point test test-builds test-small durations targets formal mutants model clean regress sweep
+.PHONY: all lint lint-cells lint-builds lint-sweep lint-point elab elab-sweep elab-point test test-builds test-small durations targets formal mutants model clean regress sweep coverage
 
 all: lint test elab
 
@@ -201,6 +201,27 @@ sweep:
 	SK_SWEEP=1 SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-1} \
 	  $(PYTHON) -m pytest -q -rA dv/tests/test_sweep.py -p no:cacheprovider -n $(SWEEP_SIM_JOBS) \
 	  $(if $(SWEEP_SELECT),-k "$(SWEEP_SELECT)") --junitxml=$(BUILD)/sweep/junit.xml
+
+# Line, toggle and functional coverage of the top-level suite on instrumented builds of both
+# shipped designs, kept apart from the normal builds
+COVERAGE_JOBS ?= 3
+COVERAGE_DIR ?= $(BUILD)/coverage
+COVERAGE_SELECT ?=
+
+coverage:
+	@mkdir -p $(COVERAGE_DIR)/sim
+	@rm -rf $(COVERAGE_DIR)/sim/*_cov/runs $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/bins.json $(COVERAGE_DIR)/report.txt
+	@started=$$(date +%s); \
+	export SK_COVERAGE=1 SK_BUILD_DIR=$(abspath $(COVERAGE_DIR))/sim; \
+	for build in $(BUILDS); do SK_BUILD_JOBS=$(COVERAGE_JOBS) $(PYTHON) dv/tb/sk_tb/runner.py $$build; done; \
+	echo "coverage: builds ready after $$(( $$(date +%s) - started )) s"; \
+	status=0; SK_BUILD_JOBS=1 $(PYTHON) -m pytest -q dv/tests -n $(COVERAGE_JOBS) --dist loadgroup -p no:cacheprovider \
+	  $(if $(COVERAGE_SELECT),-k "$(COVERAGE_SELECT)") --junitxml=$(COVERAGE_DIR)/junit.xml || status=$$?; \
+	echo "coverage: suite finished with status $$status after $$(( $$(date +%s) - started )) s"; \
+	$(PYTHON) dv/coverage/merge.py --builds $(COVERAGE_DIR)/sim --out $(COVERAGE_DIR); \
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR); \
+	echo "coverage: finished in $$(( $$(date +%s) - started )) s"; \
+	exit $$status
 
 model:
 	$(MAKE) -C dv/murphi
