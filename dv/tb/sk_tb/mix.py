@@ -242,6 +242,7 @@ class Mix:
         self.logged = {"w": 0, "r0": 0}
         self.phase_steps = {}
         self.old_rings = []
+        self.failed_before_reset = 0
 
     # Setup
 
@@ -678,6 +679,10 @@ class Mix:
                 move.record = move.command.record
                 move.state = "remap"
             else:
+                # Repeat failed appends first, because the model's copy carries their rows
+                self.find_repairs(stream)
+                if stream.repairs or self.blocking_holds(stream):
+                    return
                 if move.command is not None:
                     self.log.info("%s: %s, %s again", move.command.label, move.command.record.status_name.lower(), move.kind)
                 if not await self.room(move.ring):
@@ -731,7 +736,8 @@ class Mix:
 
         # Fence the old frame from the record on and fill it with poison
         if move.state == "free":
-            if self.commands_reading(move.old):
+            # Wait for appends into the old frame to complete, because the poison fill would hide their rows from the check
+            if self.commands_reading(move.old) or move.block in self.appended_blocks(stream):
                 return
             since = self.record_write_cycle(move.record)
             frame = move.old
@@ -1092,10 +1098,11 @@ class Mix:
 
     async def fill_completions(self):
         """Stop reading records until the completion ring is full, check the engine holds the rest back, then read them one at a time."""
-        if not self.quiet_rings():
-            return False
         host = self.bench.host
         size = host.cring_size
+        if not self.quiet_rings() or len([stream for stream in self.streams if stream.clean]) < 2:
+            return False
+        print(f"mix: completion ring fill starts at cycle {self.env.cycle} with {len(self.open_jobs())} jobs open", flush=True)
         host.record_budget = 0
 
         # Keep announcing decodes as the rings have room, until the completion ring is full
@@ -1104,7 +1111,9 @@ class Mix:
         deadline = self.env.cycle + 400_000
         while not full and len(jobs) < size + 8 and self.env.cycle < deadline:
             stream = self.pick_stream(clean=True)
-            if stream is not None and await self.room(stream.ring):
+            if stream is None:
+                break
+            if await self.room(stream.ring):
                 slot = self.prng.choice(self.slots_for(stream.layout))
                 seq = stream.seq
                 qtok = self.prng.randint(1, min(4, MAX_ROWS // host.slots[slot].group))
@@ -1116,12 +1125,12 @@ class Mix:
             tail = await self.env.apb.read(REG_CRING_TAIL) & 0xFFFF
             full = (tail + 1) % size == host.cring_head
 
-        # Wait for the rest of the records, which must fill the ring
-        while not full and self.env.cycle < deadline:
+        # Wait for the rest of the records, which must fill the ring when enough jobs are open
+        while not full and len(self.open_jobs()) >= size - 1 and self.env.cycle < deadline:
             await self.env.cycles(300)
             tail = await self.env.apb.read(REG_CRING_TAIL) & 0xFFFF
             full = (tail + 1) % size == host.cring_head
-        if not full:
+        if not full and len(self.open_jobs()) >= size - 1:
             self.problem(f"completion ring of {size} not full by cycle {self.env.cycle} with {len(self.open_jobs())} jobs open")
 
         # Nothing may be written while the ring is full
@@ -1151,6 +1160,7 @@ class Mix:
         """Reset the block with jobs in flight, check the reset state, program it again and carry on."""
         if not self.quiet_rings():
             return False
+        print(f"mix: reset phase starts at cycle {self.env.cycle} with {len(self.open_jobs())} jobs open", flush=True)
         for _ in range(self.prng.randint(2, 6)):
             await self.attention()
         await self.env.cycles(self.prng.randint(0, 600))
@@ -1168,6 +1178,10 @@ class Mix:
         # Program the block again, with the model's slots back at generation 0
         host = self.bench.host
         self.old_rings.append((host.cring_base, host.cring_base + RECORD_BYTES * host.cring_size))
+
+        # Count failed record writes afresh, because the reset may have dropped some of them
+        self.record_faults = []
+        self.failed_before_reset = self.counts["records whose write failed"]
         self.bench.engine.state = EngineState(build=self.build)
         self.bench.engine.translations = TranslationTracker()
         host.pending.clear()
@@ -1200,10 +1214,12 @@ class Mix:
 
     async def abort_replay(self):
         """Run a batch of decodes with one ring aborted, then the same batch again without the abort, and compare."""
-        if not self.quiet_rings():
+        homes = sorted({stream.ring for stream in self.streams if stream.clean})
+        if not self.quiet_rings() or not homes:
             return False
         host = self.bench.host
-        queue = self.prng.randrange(RING_COUNT)
+        queue = self.prng.choice(homes)
+        print(f"mix: abort replay on ring {queue} starts at cycle {self.env.cycle}", flush=True)
         batch = []
         for number in range(self.prng.randint(6, 12)):
             streams = [stream for stream in self.streams if stream.clean and (stream.ring == queue or number % 3)]
@@ -1274,10 +1290,14 @@ class Mix:
         self.release_faults()
         for stream in self.streams:
             self.close_faults(stream)
-            if not stream.holds:
+            if not self.blocking_holds(stream):
                 self.find_repairs(stream)
                 if stream.repairs:
                     await self.repair(stream)
+
+    def blocking_holds(self, stream):
+        """Holds that also keep repeats back; a migration's own hold lets them through, so that its copy carries their rows."""
+        return [hold for hold in stream.holds if not hold.endswith("migration")]
 
     async def idle(self):
         await self.env.cycles(self.prng.choice([50, 200, 800, 3000]))
@@ -1377,8 +1397,9 @@ class Mix:
         await self.env.cycles(500)
         await self.bench.collect()
         hits = sum(error.hits for error in self.record_faults)
-        if hits != self.counts["records whose write failed"] and not self.counts["resets"]:
-            self.problem(f"{hits} record writes failed, but {self.counts['records whose write failed']} records were read from failed writes")
+        failed = self.counts["records whose write failed"] - self.failed_before_reset
+        if hits != failed:
+            self.problem(f"{hits} record writes failed since the reset, but {failed} records were read from failed writes")
         self.report()
         if self.problems:
             raise AssertionError("\n".join(self.problems[:8]))
