@@ -51,6 +51,15 @@ module sk_kv_fetch_tb
     output logic [           DATA_W-1:0] desc_rsp_data,
     output logic                         desc_rsp_last,
     output logic                         desc_rsp_error,
+    input  logic                         q_req_valid,
+    output logic                         q_req_ready,
+    input  logic [           ADDR_W-1:0] q_req_addr,
+    input  logic [          BEATS_W-1:0] q_req_beats,
+    output logic                         q_rsp_valid,
+    input  logic                         q_rsp_ready,
+    output logic [           DATA_W-1:0] q_rsp_data,
+    output logic                         q_rsp_last,
+    output logic                         q_rsp_error,
     input  logic                         copy_req_valid,
     output logic                         copy_req_ready,
     input  logic [           ADDR_W-1:0] copy_req_addr,
@@ -168,10 +177,18 @@ module sk_kv_fetch_tb
   assign line_rd.req_addr = '0;
   assign line_rd.req_beats = '0;
   assign line_rd.rsp_ready = 1'b1;
-  assign q_rd.req_valid = 1'b0;
-  assign q_rd.req_addr = '0;
-  assign q_rd.req_beats = '0;
-  assign q_rd.rsp_ready = 1'b1;
+
+  // Query reads share the control arbiter with the descriptor reads
+  assign q_rd.req_valid = q_req_valid;
+  assign q_req_ready = q_rd.req_ready;
+  assign q_rd.req_addr = q_req_addr;
+  assign q_rd.req_beats = q_req_beats;
+  assign q_rsp_valid = q_rd.rsp_valid;
+  assign q_rd.rsp_ready = q_rsp_ready;
+  assign q_rsp_data = q_rd.rsp_data;
+  assign q_rsp_last = q_rd.rsp_last;
+  assign q_rsp_error = q_rd.rsp_error;
+
   assign new_rd.req_valid = 1'b0;
   assign new_rd.req_addr = '0;
   assign new_rd.req_beats = '0;

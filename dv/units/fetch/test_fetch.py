@@ -319,6 +319,7 @@ class Bench:
                      "r1_arready", "r1_rvalid", "r1_rid", "r1_rdata", "r1_rresp", "r1_rlast",
                      "desc_req_valid", "desc_req_addr", "desc_req_beats", "desc_rsp_ready",
                      "copy_req_valid", "copy_req_addr", "copy_req_beats", "copy_rsp_ready",
+                     "q_req_valid", "q_req_addr", "q_req_beats", "q_rsp_ready",
                      "xlat_req_ready", "xlat_rsp_valid", "xlat_rsp_entry", "xlat_rsp_epoch",
                      "xlat_rsp_invalid", "xlat_rsp_bus_error", "xlat_epoch", "beat_k_ready",
                      "beat_v_ready"]:
@@ -519,6 +520,52 @@ async def control_and_copy_reads(dut):
     assert {b["id"] for b in bench.port1.log if b["id"] >= 14} == {15}, "copy reads not on ID 15"
     compare(bench.sink_k.beats, job.expected(0), "K")
     dut._log.info("side reads: %d control beats, %d copy beats", len(received["desc"]), len(received["copy"]))
+
+
+@cocotb.test()
+async def query_and_descriptor_reads(dut):
+    """Query and descriptor reads offered together through the control arbiter each return
+    their own beats in order, while a KV job runs."""
+    bench = Bench(dut, seed=35)
+    await bench.start()
+    job = Job(ctx=1, job=4, start=0, end=48, head_dim=64, page_tokens=16, pages={})
+    job.pages = random_pages(bench.rng, job.blocks())
+    bench.dispatch(job)
+    issued = {
+        "desc": [(0x24_0000 + 0x1000 * i + 64 * bench.rng.randrange(4), bench.rng.randint(1, 16)) for i in range(6)],
+        "q": [(0x28_0000 + 0x1000 * i, bench.rng.randint(1, 64)) for i in range(6)],
+    }
+    queues = {name: list(requests) for name, requests in issued.items()}
+    received = {name: [] for name in issued}
+
+    # Offer both clients every cycle until every beat is back
+    for _ in range(12000):
+        await bench.step()
+        for name in issued:
+            ready = int(bench.rng.random() < 0.7)
+            getattr(dut, f"{name}_rsp_ready").value = ready
+            if ready and int(getattr(dut, f"{name}_rsp_valid").value):
+                received[name].append((int(getattr(dut, f"{name}_rsp_data").value),
+                                       int(getattr(dut, f"{name}_rsp_last").value)))
+            getattr(dut, f"{name}_req_valid").value = 0
+            if queues[name]:
+                getattr(dut, f"{name}_req_valid").value = 1
+                getattr(dut, f"{name}_req_addr").value = queues[name][0][0]
+                getattr(dut, f"{name}_req_beats").value = queues[name][0][1]
+                if int(getattr(dut, f"{name}_req_ready").value):
+                    queues[name].pop(0)
+        done = all(len(received[name]) == sum(beats for _, beats in requests) for name, requests in issued.items())
+        if done and bench.ends(bench.sink_k) == 1 and bench.ends(bench.sink_v) == 1:
+            break
+
+    # Check each client's beats
+    for name, requests in issued.items():
+        expected = []
+        for address, beats in requests:
+            expected += [(beat_pattern(address + 64 * i), int(i == beats - 1)) for i in range(beats)]
+        assert received[name] == expected, f"{name} reads: {len(received[name])} of {len(expected)} beats, or out of order"
+    compare(bench.sink_k.beats, job.expected(0), "K")
+    dut._log.info("control reads: %d descriptor beats, %d query beats", len(received["desc"]), len(received["q"]))
 
 
 @cocotb.test()

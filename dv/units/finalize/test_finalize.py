@@ -655,6 +655,55 @@ async def finalize_late_kill(dut):
     log("late kills stopped their bursts and later jobs match the model")
 
 
+@cocotb.test()
+async def finalize_record_contention(dut):
+    """Output bursts offered while a record burst waits in its own address slice under slow
+    AW ready, so each client must see the ready of its own slice."""
+    global AW_READY
+    random.seed(int(os.environ.get("SK_SEED", "11")) + 2)
+    lanes = int(dut.LANES.value)
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    bench = Bench(dut, lanes, max_head_dim)
+
+    # Offer a one-beat record burst every few cycles for the whole run
+    record = Client(0, 120, 20)
+    for number, burst in enumerate(record.bursts):
+        burst["start"] = 20 + 6 * number
+    bench.clients = [record]
+    jobs = [Job(index, 16, max_head_dim) for index in range(3)]
+
+    # Slow the AW channel down, so that record bursts sit in the arbiter
+    saved = AW_READY
+    AW_READY = 0.15
+    try:
+        await bench.start()
+        await bench.tick(3)
+        for job in jobs:
+            await bench.run_job(job.index % 2, job)
+        await bench.wait_for(lambda: not bench.jobs, "every output event", 100000)
+        await bench.wait_for(lambda: not record.bursts and record.offer is None and not record.w_bursts
+                             and record.w_offer is None and record.answered == len(record.sent),
+                             "record traffic", 100000)
+    finally:
+        AW_READY = saved
+    await bench.tick(5)
+
+    # Check the record data and the output bursts
+    for burst in record.sent:
+        for byte in range(32):
+            address = burst["addr"] + byte
+            if bench.memory.get(address) != (burst["data"][0] >> (8 * byte)) & 0xFF:
+                bench.fail(f"record burst at {burst['addr']:#x} wrong")
+                break
+    if bench.write_beats != bench.w_handshakes:
+        bench.fail(f"write_beat pulsed {bench.write_beats} times for {bench.w_handshakes} beats")
+    unchecked = [job.index for job in jobs if not job.checked]
+    if unchecked:
+        bench.fail(f"jobs without a checked event: {unchecked}")
+    assert not bench.errors, "\n".join(bench.errors)
+    log(f"{len(jobs)} jobs and {len(record.sent)} record bursts match after {bench.cycle} cycles")
+
+
 # pytest entry
 
 BUILDS = [{"LANES": 512, "MAX_HEAD_DIM": 256}, {"LANES": 64, "MAX_HEAD_DIM": 64}]

@@ -364,6 +364,78 @@ async def killed_query_reads(dut):
     log(f"{4 * slices} query reads of the killed context before its query was ready")
 
 
+TRACK_DEPTH = 8
+
+
+class HeldBench(Bench):
+    """Bench that can hold back every query read response while it keeps taking requests."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.hold_responses = False
+
+    def serve(self):
+        if not self.hold_responses:
+            super().serve()
+            return
+        held, self.responses = self.responses, deque()
+        super().serve()
+        held.extend(self.responses)
+        self.responses = held
+
+
+@cocotb.test()
+async def tracked_reads_bound(dut):
+    """A long query load stops requesting once as many reads are outstanding as the
+    store tracks, and resumes as their responses return."""
+    random.seed(int(os.environ.get("SK_SEED", "5")) + 2)
+    bench = HeldBench(dut)
+    await bench.start()
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    await bench.tick(2)
+
+    # Start one line before a 4 KiB boundary, so the load splits into as many reads as it can
+    q_addr = 0x30_0000 + 0x1000 - 64
+    rows = 64
+    total = rows * max_head_dim // 32
+    reads = 1 + -(-(total - 1) // 64)
+    bench.hold_responses = True
+    await bench.dispatch(0, 2, rows, max_head_dim, q_addr)
+    await bench.tick(400)
+    taken = len(bench.requests)
+    log(f"load of {total} beats in {reads} reads, {taken} taken with every response held")
+    assert taken == min(reads, TRACK_DEPTH), f"{taken} reads taken without a response, expected {min(reads, TRACK_DEPTH)}"
+
+    # Let the responses return and the load finish
+    bench.hold_responses = False
+    await bench.wait_for(lambda: int(dut.ctx_q_ready.value) & 1, "query ready")
+    assert sum(beats for _, beats in bench.requests) == total, "query beats requested"
+    assert not bench.events, f"events {bench.events}"
+    await bench.release(0)
+    await bench.wait_for(lambda: int(dut.free.value) & 1, "context 0 free")
+    log(f"{len(bench.requests)} reads, at most {TRACK_DEPTH} outstanding")
+
+
+@cocotb.test()
+async def repeated_load_errors(dut):
+    """Each context reports its first query read error once per load, however many of its
+    beats fail, and an error in one context does not hide the first error of the other."""
+    random.seed(int(os.environ.get("SK_SEED", "5")) + 3)
+    bench = Bench(dut)
+    await bench.start()
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    await bench.tick(2)
+
+    # Two failing beats in a load of each context
+    for ctx, job, q_addr in ((0, 4, 0x40_0000), (1, 5, 0x50_0000)):
+        bench.error_lines.update({q_addr + 64 * 2, q_addr + 64 * 9})
+        await bench.dispatch(ctx, job, 8, max_head_dim, q_addr)
+        await bench.wait_for(lambda: (int(dut.ctx_q_ready.value) >> ctx) & 1, f"context {ctx} query ready")
+        await bench.tick(4)
+    assert bench.events == [(4, ST_BUS), (5, ST_BUS)], f"events {bench.events}"
+    log("one bus error event per load with two failing beats, in either context")
+
+
 # pytest entry
 
 BUILDS = [{"LANES": 512, "MAX_HEAD_DIM": 256}, {"LANES": 64, "MAX_HEAD_DIM": 64}]
