@@ -6,7 +6,7 @@ depth 18
 abc bmc3
 
 [script]
-read_slang sk_pkg.sv sk_xlat_if.sv sk_inval_if.sv sk_rd_if.sv sk_stat_if.sv sk_bt_walker_pkg.sv sk_popcount.sv sk_fifo.sv sk_reg_slice.sv sk_rr_arb.sv sk_ram_1r1w.sv sk_ram_1r1w_macro.sv sk_bt_walker_fence.sv sk_bt_walker_resp.sv sk_bt_walker_walks.sv sk_bt_walker.sv sk_bt_walker_formal.sv --top sk_bt_walker_formal
+read_slang sk_pkg.sv sk_xlat_if.sv sk_inval_if.sv sk_rd_if.sv sk_stat_if.sv sk_bt_walker_pkg.sv sk_popcount.sv sk_fifo.sv sk_reg_slice.sv sk_wrr_arb.sv sk_rr_arb.sv sk_ram_1r1w.sv sk_ram_1r1w_macro.sv sk_bt_walker_fence.sv sk_bt_walker_resp.sv sk_bt_walker_walks.sv sk_bt_walker.sv sk_bt_walker_formal.sv --top sk_bt_walker_formal
 prep -top sk_bt_walker_formal
 flatten
 memory_map
@@ -23,6 +23,7 @@ opt_clean -purge
 ../../rtl/common/sk_popcount.sv
 ../../rtl/common/sk_fifo.sv
 ../../rtl/common/sk_reg_slice.sv
+../../rtl/common/sk_wrr_arb.sv
 ../../rtl/common/sk_rr_arb.sv
 ../../rtl/ram/sk_ram_1r1w.sv
 ../../rtl/ram/sk_ram_1r1w_macro.sv
