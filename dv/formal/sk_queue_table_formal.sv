@@ -83,11 +83,20 @@ module sk_queue_table_formal
 
 endmodule
 
-bind sk_queue_table sk_queue_table_prop_chk u_prop_chk (
+bind sk_queue_table sk_queue_table_prop_chk #(
+    .FAIR(1'b1)
+) u_prop_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .alloc_valid       (alloc_valid),
     .alloc_entry       (alloc_entry),
+    .alloc_kind        (alloc.kind),
+    .alloc_append      (alloc.append),
+    .event_valid       (event_valid),
+    .event_job         (event_job),
+    .event_kind        (event_kind),
+    .inval_done_valid  (inval_done_valid),
+    .inval_done_job    (inval_done_job),
     .record_start      (record_start),
     .record_start_entry(record_start_entry),
     .record_done       (record_done),
