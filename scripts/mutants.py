@@ -47,8 +47,11 @@ UNIT_TESTS = [
     ("rtl/arith/", "dv/units/arith/test_arith.py"),
 ]
 
-# Top-level tests that a survivor of its unit test runs against next
-TOP_SELECTION = "dv/tests/test_small_build.py::test_small_build[small]"
+# Top-level tests that a survivor of its unit test runs against next, all on the small build
+TOP_SELECTION = [
+    "dv/tests/test_mix.py::test_mix[small-seed1]",
+    "dv/tests/test_mix.py::test_mix[small-seed2]",
+]
 
 # Equivalence proofs cited by a waiver, run by every full or CI run
 PROOF = re.compile(r"dv/mutants/[\w.-]+\.(?:ys|eqy)")
@@ -477,7 +480,8 @@ def run_test(row, folder, test, timeout):
     environment = dict(os.environ)
     environment["SK_RTL_ROOT"] = str(folder / "rtl")
     environment["SK_BUILD_DIR"] = str(folder / "sim")
-    command = [sys.executable, "-m", "pytest", "-q", "-x", "-s", "-p", "no:cacheprovider", test]
+    tests = test.split()
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-s", "-p", "no:cacheprovider"] + tests
     log(f"{row['id']}: running {test}")
     started = time.monotonic()
     # Run in its own process group so that a time-out also ends the simulator
@@ -515,11 +519,14 @@ def run_one(row, arguments):
     if folder is None:
         return "line gone", 0
     status = run_test(row, folder, row["test"], arguments.timeout)
-    # Give a survivor of its unit test the top-level selection, and keep the test that kills it
-    if status == "survived" and arguments.top and row["test"] != TOP_SELECTION:
-        if run_test(row, folder, TOP_SELECTION, arguments.timeout) == "killed":
-            log(f"{row['id']}: killed by {TOP_SELECTION}")
-            row["test"] = TOP_SELECTION
+    # Give a survivor of its unit test the top-level selection, and keep the test that kills it.
+    # A row with a cited proof skips it, because an equivalent mutant cannot be killed.
+    selection = " ".join(TOP_SELECTION)
+    proved = PROOF.search(row["waiver"]) is not None
+    if status == "survived" and arguments.top and not proved and row["test"] != selection:
+        if run_test(row, folder, selection, arguments.top_timeout) == "killed":
+            log(f"{row['id']}: killed by {selection}")
+            row["test"] = selection
             status = "killed"
     return status, round(time.monotonic() - started)
 
@@ -579,7 +586,7 @@ def run(arguments):
         row
         for row in rows
         if (arguments.unit is None or row["unit"] == arguments.unit)
-        and (arguments.id is None or row["id"] == str(arguments.id))
+        and (arguments.only is None or row["id"] in arguments.only)
         and (not arguments.pending or row["status"] == "not run")
     ]
     ready = [row for row in selected if row["test"].strip()]
@@ -692,9 +699,10 @@ def main():
     draw_parser.add_argument("--per-unit", type=int, help="add rows until every unit has this many")
     run_parser = commands.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--unit")
-    run_parser.add_argument("--id", type=int)
+    run_parser.add_argument("--only", nargs="+", metavar="ID", help="run only these rows")
     run_parser.add_argument("--jobs", type=int, default=1)
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per mutant")
+    run_parser.add_argument("--top-timeout", type=int, default=2400, help="wall-clock seconds for the top-level selection, which builds sk_top")
     run_parser.add_argument("--pending", action="store_true", help="run only rows that have not run yet")
     run_parser.add_argument("--top", action="store_true", help="run unit-test survivors against the top-level selection")
     run_parser.add_argument("--budget", type=int, help="run only rows whose recorded times fit this many seconds per job")

@@ -1,7 +1,7 @@
 # Event counter loop bound proof
 #
 # Proves mutant 36 of dv/mutants/mutants.csv equivalent to the design. Run it from the repository
-# root after scripts/mutants.py run --id 36 has left the mutated copy in build/mutants/36/rtl:
+# root after scripts/mutants.py run --only 36 has left the mutated copy in build/mutants/36/rtl:
 #   eqy -f -d build/mutwork/event_loop_bound dv/mutants/event_loop_bound.eqy
 
 [gold]

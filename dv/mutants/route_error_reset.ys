@@ -1,7 +1,7 @@
 # Route error reset value proof
 #
 # Proves mutant 1 of dv/mutants/mutants.csv equivalent to the design. Run it from the repository
-# root after scripts/mutants.py run --id 1 has left the mutated copy in build/mutants/1/rtl:
+# root after scripts/mutants.py run --only 1 has left the mutated copy in build/mutants/1/rtl:
 #   yosys -q -l build/mutwork/route_error_reset.log dv/mutants/route_error_reset.ys
 # The submodules are cut out as shared free signals, because only the decoder's own routing
 # state differs. The observer net route_active && route_error carries the invariant that
