@@ -236,36 +236,42 @@ SYNTH_UNITS := sk_fp32_add sk_fp32_mul sk_fp32_max sk_bf16_mul sk_bf16_round sk_
 	sk_regs sk_queue_mgr sk_finalize sk_bt_walker sk_softmax sk_comp_decoder sk_page_decoder \
 	sk_append_copy sk_qo_store sk_kv_fetch sk_score_array sk_value_array
 SYNTH_JOBS ?= 2
+SYNTH_BUILD ?= $(BUILD)/synth
+export SYNTH_BUILD
 SYNTH_TOP_PARAMS ?= LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16
 
 .PHONY: synth synth-units layout
 
 synth-units:
-	@mkdir -p $(BUILD)/synth
-	@rm -f $(BUILD)/synth/units.failed
+	@mkdir -p $(SYNTH_BUILD)
+	@rm -f $(SYNTH_BUILD)/units.failed
 	@started=$$(date +%s); \
 	printf '%s\n' $(SYNTH_UNITS) | xargs -P $(SYNTH_JOBS) -I{} \
-	  sh -c 'syn/run.sh {} > $(BUILD)/synth/{}.log 2>&1 \
+	  sh -c 'syn/run.sh {} > $(SYNTH_BUILD)/{}.log 2>&1 \
 	    && echo "synth-units: {} done" \
-	    || { echo "synth-units: {} FAILED, see $(BUILD)/synth/{}.log"; echo {} >> $(BUILD)/synth/units.failed; }'; \
+	    || { echo "synth-units: {} FAILED, see $(SYNTH_BUILD)/{}.log"; echo {} >> $(SYNTH_BUILD)/units.failed; }'; \
 	echo "synth-units: finished in $$(( $$(date +%s) - started )) s"; \
 	summaries=""; \
 	for unit in $(SYNTH_UNITS); do \
-	  test -f $(BUILD)/synth/$$unit/summary.json && summaries="$$summaries $(BUILD)/synth/$$unit/summary.json"; \
+	  test -f $(SYNTH_BUILD)/$$unit/summary.json && summaries="$$summaries $(SYNTH_BUILD)/$$unit/summary.json"; \
 	done; \
-	test -n "$$summaries" && $(PYTHON) syn/summary.py table $$summaries | tee $(BUILD)/synth/units.txt; \
-	if [ -s $(BUILD)/synth/units.failed ]; then \
-	  echo "synth-units: runs that did not finish: $$(tr '\n' ' ' < $(BUILD)/synth/units.failed)"; \
+	test -n "$$summaries" && $(PYTHON) syn/summary.py table $$summaries | tee $(SYNTH_BUILD)/units.txt; \
+	if [ -s $(SYNTH_BUILD)/units.failed ]; then \
+	  echo "synth-units: runs that did not finish: $$(tr '\n' ' ' < $(SYNTH_BUILD)/units.failed)"; \
 	  exit 1; \
 	fi
 
 synth:
-	@mkdir -p $(BUILD)/synth
-	syn/run.sh sk_top $(SYNTH_TOP_PARAMS) | tee $(BUILD)/synth/top.txt
+	@mkdir -p $(SYNTH_BUILD)
+	syn/run.sh sk_top $(SYNTH_TOP_PARAMS) | tee $(SYNTH_BUILD)/top.txt
 
-# Layout of the reduced top with the stock flow, outside the per-landing checks
-LAYOUT_PARAMS ?= LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16
+# Layout with the stock flow, outside the per-landing checks
+# The smallest top is past what routes in a working day, so the default is the largest unit that did.
+LAYOUT_DESIGN ?= sk_regs
+LAYOUT_PARAMS ?= $(if $(filter sk_top,$(LAYOUT_DESIGN)),LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16)
+LAYOUT_BUILD ?= $(BUILD)/layout
+export LAYOUT_BUILD
 
 layout:
-	@mkdir -p $(BUILD)/layout
-	syn/layout.sh sk_top $(LAYOUT_PARAMS) | tee $(BUILD)/layout/top.txt
+	@mkdir -p $(LAYOUT_BUILD)
+	syn/layout.sh $(LAYOUT_DESIGN) $(LAYOUT_PARAMS) | tee $(LAYOUT_BUILD)/$(LAYOUT_DESIGN).txt
