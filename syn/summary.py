@@ -7,6 +7,7 @@ import json
 import os
 import re
 import sys
+import time
 
 
 def read_stat(path):
@@ -192,33 +193,60 @@ def table(arguments):
     print(f"{len(rows) - len(failing)} met, {len(failing)} failing at 2780 ps")
 
 
+def run_date(row):
+    if not row.get("started"):
+        return "unknown"
+    return time.strftime("%Y-%m-%d", time.gmtime(row["started"]))
+
+
+def rst_table(header, lines):
+    print(".. list-table::")
+    print("   :header-rows: 1")
+    print()
+    for line in [header] + lines:
+        for position, text in enumerate(line):
+            print(f"   {'* -' if position == 0 else '  -'} {text}".rstrip())
+    print()
+
+
 def rst(arguments):
-    # Print the table and the failing paths as reStructuredText for the synthesis document
+    # Print the table, the worst paths and the failures as reStructuredText for the synthesis document
     rows = []
     for path in arguments.summaries:
         with open(path, encoding="utf-8") as handle:
             rows.append(json.load(handle))
-    header = ("Design", "Commit", "Cells", "Area um2", "Flops", "Macros", "WNS WC ps", "Hold BC ps", "Levels")
-    print(".. list-table::")
-    print("   :header-rows: 1")
-    print()
-    for index, line in enumerate([header] + [
-        (
-            f"``{row['name']}``",
-            row["commit"],
-            str(row["cells"]),
-            f"{row['area']:.1f}",
-            str(row["flops"]),
-            macro_text(row),
-            f"{row['slack']:.1f}",
-            f"{row['hold_slack']:.1f}",
-            str(row["paths"][0]["levels"]),
+    rst_table(
+        ("Design", "Commit", "Date", "Cells", "Area um2", "Flops", "Macros", "WNS WC ps", "Hold BC ps"),
+        [
+            (
+                f"``{row['name']}``",
+                row["commit"],
+                run_date(row),
+                str(row["cells"]),
+                f"{row['area']:.1f}",
+                str(row["flops"]),
+                macro_text(row),
+                f"{row['slack']:.1f}",
+                f"{row['hold_slack']:.1f}",
+            )
+            for row in rows
+        ],
+    )
+    if arguments.paths:
+        rst_table(
+            ("Design", "Slack ps", "Levels", "Start point", "End point"),
+            [
+                (
+                    f"``{row['name']}``" if index == 0 else "",
+                    f"{path['slack']:.1f}",
+                    str(path["levels"]),
+                    f"``{path['start']}``",
+                    f"``{path['end']}``",
+                )
+                for row in rows
+                for index, path in enumerate(row["paths"])
+            ],
         )
-        for row in rows
-    ]):
-        for position, text in enumerate(line):
-            print(f"   {'* -' if position == 0 else '  -'} {text}")
-    print()
     for row in rows:
         failing = [path for path in row["paths"] if path["slack"] < 0]
         if not failing and row["hold_slack"] >= 0:
@@ -289,6 +317,7 @@ def main():
     table_parser.add_argument("summaries", nargs="+")
 
     rst_parser = commands.add_parser("rst")
+    rst_parser.add_argument("--paths", action="store_true", help="add the three worst setup paths of every run")
     rst_parser.add_argument("summaries", nargs="+")
 
     stale_parser = commands.add_parser("stale")
