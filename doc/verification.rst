@@ -87,7 +87,7 @@ The table gives the last ``make sweep`` result of every point. A point passes wh
      - bit-identical to the default build and the model
      - RTL before d96477c, 2026-12-20
    * - LANES=128, LANES=256
-     - not simulated. Both builds were started on d96477c on 2026-12-21 and did not finish their runs in the time available
+     - not simulated. A run on d96477c (2026-12-21) built LANES=128 and was stopped before its first simulation
      - none
    * - MAX_HEAD_DIM=64, MAX_HEAD_DIM=128, MAX_BURSTS=1, MAX_BURSTS=2, MAX_BURSTS=4, BTC_ENTRIES=16, BTC_ENTRIES=64
      - not simulated

@@ -94,7 +94,7 @@ The target measurements stay in CI. The table below gives the CPU time of each p
 | `make lint` | 663 s | `make lint SWEEP_JOBS=1` on d9e8661, 2026-12-21 |
 | `make elab` | about 1,080 s | 85 s per sweep point and about 230 s for both builds, `make elab` on 09d310a |
 | `make formal` | about 390 s | proof times of `.ci/run` on 09d310a |
-| `make mutants` | about 1,480 s | 720 s of rows and about 760 s for the nine equivalence proofs |
+| `make mutants` | about 1,480 s | 720 s of rows and about 760 s of equivalence proofs |
 | shipped builds of `make test` | at most 2,000 s | 169 s and 84 s on eight cores, `.ci/run` on 09d310a |
 | items of `make test` | 5,588 s | recorded times (`dv/durations.txt`) of the 250 items that CI runs |
 | sum | about 11,200 s | |
