@@ -238,6 +238,7 @@ SYNTH_UNITS := sk_fp32_add sk_fp32_mul sk_fp32_max sk_bf16_mul sk_bf16_round sk_
 SYNTH_JOBS ?= 2
 SYNTH_BUILD ?= $(BUILD)/synth
 export SYNTH_BUILD
+# The top at the smallest build, because a larger one needs more hours than a shared working day has.
 SYNTH_TOP_PARAMS ?= LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16
 
 .PHONY: synth synth-units layout
@@ -263,10 +264,11 @@ synth-units:
 
 synth:
 	@mkdir -p $(SYNTH_BUILD)
+	@echo "synth: sk_top at $(SYNTH_TOP_PARAMS), see Top-level size in doc/synthesis.rst"
 	syn/run.sh sk_top $(SYNTH_TOP_PARAMS) | tee $(SYNTH_BUILD)/top.txt
 
 # Layout with the stock flow, outside the per-landing checks
-# The smallest top is past what routes in a working day, so the default is the largest unit that did.
+# The smallest top is past what routes in a working day, so the default is the largest unit that reached routing.
 LAYOUT_DESIGN ?= sk_regs
 LAYOUT_PARAMS ?= $(if $(filter sk_top,$(LAYOUT_DESIGN)),LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16)
 LAYOUT_BUILD ?= $(BUILD)/layout
