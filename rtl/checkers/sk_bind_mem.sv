@@ -41,7 +41,9 @@ bind sk_bt_walker sk_bt_walker_chk #(
     .fill_busy       (|fill_pending)
 );
 
-bind sk_kv_fetch sk_kv_fetch_chk u_kv_fetch_chk (
+bind sk_kv_fetch sk_kv_fetch_chk #(
+    .MAX_BURSTS(MAX_BURSTS)
+) u_kv_fetch_chk (
     .clk(clk),
     .rst_n(rst_n),
     .arvalid({axi_r1.arvalid, axi_r0.arvalid}),

@@ -126,10 +126,29 @@ module sk_comp_decoder_chk
   cover_escape :
   cover property (decode_fire && first_escape);
 
-  for (genvar k = 0; k < 8; k++) begin : g_parameter
-    cover_rice_parameter :
-    cover property (decode_fire && !first_escape && first_parameter == 3'(k));
-  end
+  cover_rice_parameter_0 :
+  cover property (decode_fire && !first_escape && first_parameter == 3'd0);
+
+  cover_rice_parameter_1 :
+  cover property (decode_fire && !first_escape && first_parameter == 3'd1);
+
+  cover_rice_parameter_2 :
+  cover property (decode_fire && !first_escape && first_parameter == 3'd2);
+
+  cover_rice_parameter_3 :
+  cover property (decode_fire && !first_escape && first_parameter == 3'd3);
+
+  cover_rice_parameter_4 :
+  cover property (decode_fire && !first_escape && first_parameter == 3'd4);
+
+  cover_rice_parameter_5 :
+  cover property (decode_fire && !first_escape && first_parameter == 3'd5);
+
+  cover_rice_parameter_6 :
+  cover property (decode_fire && !first_escape && first_parameter == 3'd6);
+
+  cover_rice_parameter_7 :
+  cover property (decode_fire && !first_escape && first_parameter == 3'd7);
 
   cover_sum_halving :
   cover property (decode_fire && first_halve);

@@ -34,6 +34,10 @@ module sk_finalize_arb_chk
     input logic                                        bready
 );
 
+  localparam int OutputClient = int'(WR_ID_OUTPUT);
+  localparam int RecordClient = int'(WR_ID_COMPLETION);
+  localparam int AppendClient = int'(WR_ID_APPEND);
+  localparam int CopyClient = int'(WR_ID_COPY);
   localparam int OrderSlots = 8;
   localparam int SlotWidth = $clog2(OrderSlots);
 
@@ -184,13 +188,29 @@ module sk_finalize_arb_chk
     else $error("more write responses than bursts for a client");
   end
 
-  // Backpressure on every client
-  for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_stall
-    cover_aw_stall :
-    cover property (client_aw_valid[client] && !client_aw_ready[client]);
+  // Backpressure on every client, written out because a generate loop shares one point
+  cover_output_aw_stall :
+  cover property (client_aw_valid[OutputClient] && !client_aw_ready[OutputClient]);
 
-    cover_w_stall :
-    cover property (client_w_valid[client] && !client_w_ready[client]);
-  end
+  cover_output_w_stall :
+  cover property (client_w_valid[OutputClient] && !client_w_ready[OutputClient]);
+
+  cover_record_aw_stall :
+  cover property (client_aw_valid[RecordClient] && !client_aw_ready[RecordClient]);
+
+  cover_record_w_stall :
+  cover property (client_w_valid[RecordClient] && !client_w_ready[RecordClient]);
+
+  cover_append_aw_stall :
+  cover property (client_aw_valid[AppendClient] && !client_aw_ready[AppendClient]);
+
+  cover_append_w_stall :
+  cover property (client_w_valid[AppendClient] && !client_w_ready[AppendClient]);
+
+  cover_copy_aw_stall :
+  cover property (client_aw_valid[CopyClient] && !client_aw_ready[CopyClient]);
+
+  cover_copy_w_stall :
+  cover property (client_w_valid[CopyClient] && !client_w_ready[CopyClient]);
 
 endmodule

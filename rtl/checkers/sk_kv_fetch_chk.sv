@@ -4,7 +4,8 @@ module sk_kv_fetch_chk
   import sk_pkg::*;
   import sk_kv_fetch_pkg::*;
 #(
-    parameter int SIDE_CLIENTS = 5
+    parameter int SIDE_CLIENTS = 5,
+    parameter int MAX_BURSTS   = 8
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -136,19 +137,48 @@ module sk_kv_fetch_chk
     assert_job_end_alone :
     assert property (beat_valid[port] && beat_job_end[port] |-> !beat_sop[port] && !beat_eop[port])
     else $error("job end beat marked as plane data");
-
-    // Read IDs and burst depth
-    for (genvar id = 0; id < 16; id++) begin : g_id
-      cover_read_id :
-      cover property (arvalid[port] && arready[port] && arid[port] == AXI_ID_W'(id));
-    end
-
-    cover_bursts_full :
-    cover property (bursts_full[port]);
-
-    cover_rob_full :
-    cover property (rob_full[port]);
   end
+
+  // Note which read IDs each port has used since reset. Cover points inside a generate loop
+  // share one coverage point in Verilator, so every port and value below is written out.
+  logic [1:0][15:0] ids_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ids_seen <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (arvalid[port] && arready[port]) begin
+          ids_seen[port][arid[port]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  cover_port0_every_id :
+  cover property (&ids_seen[0]);
+
+  cover_port1_every_id :
+  cover property (&ids_seen[1]);
+
+  cover_port0_kv_and_side_ids :
+  cover property (&ids_seen[0][MAX_BURSTS-1:0] && ids_seen[0][RD_ID_CONTROL]);
+
+  cover_port1_kv_and_side_ids :
+  cover property (&ids_seen[1][MAX_BURSTS-1:0] && ids_seen[1][RD_ID_COPY]);
+
+  // Burst depth
+  cover_port0_bursts_full :
+  cover property (bursts_full[0]);
+
+  cover_port1_bursts_full :
+  cover property (bursts_full[1]);
+
+  cover_port0_rob_full :
+  cover property (rob_full[0]);
+
+  cover_port1_rob_full :
+  cover property (rob_full[1]);
 
   // Side read requests are 1 to 64 beats inside one 4 KiB page
   for (genvar client = 0; client < SIDE_CLIENTS; client++) begin : g_side
