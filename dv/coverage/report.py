@@ -12,8 +12,8 @@ EXCLUSIONS = Path(__file__).with_name("exclusions.txt")
 LINE_GOAL = 90.0
 TOP_PREFIX = "TOP.sk_top."
 
-# Points of one cover statement repeated per queue count as one bin
-MERGED_SCOPES = (re.compile(r"g_queue\[\d+\]"), "g_queue[*]")
+# Verilator's escapes of generate scope names
+ESCAPES = (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", "."))
 
 
 class ReportError(RuntimeError):
@@ -115,7 +115,9 @@ def main():
                 name = fields.get("h", "")
                 if name.startswith(TOP_PREFIX):
                     name = name[len(TOP_PREFIX) :]
-                covers[MERGED_SCOPES[0].sub(MERGED_SCOPES[1], name)] += count
+                for escape, text in ESCAPES:
+                    name = name.replace(escape, text)
+                covers[name] += count
         if not covers:
             raise ReportError("no cover point in the data, so the checkers were not built with --coverage-user")
         missed_covers = bin_section("RTL cover points", covers, out)
