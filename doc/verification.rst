@@ -6,16 +6,23 @@ Random mix
 
 The random mix test (``dv/tests/test_mix.py``, stimulus in ``dv/tb/sk_tb/mix.py``) drives the top level the way a busy driver would. Every descriptor is run through the reference model when it is announced, and every record, output row, LSE value, appended row and copied page is compared with the model bit for bit when the record arrives. At the end the whole bus memory is compared with the model's memory, and the AXI memory must be idle.
 
-A run draws its stimulus from one seed. The seed comes from the ``+sk_seed`` plusarg that the runner passes, or from ``SK_MIX_SEED`` in the environment, and it is printed as the first line of the run. The cycle watchdog of the testbench stops a run that makes no AXI progress for 50,000 cycles.
+A run draws its stimulus from one seed. The seed comes from the ``+sk_seed`` plusarg that the runner passes, or from ``SK_MIX_SEED`` in the environment, and it is printed as the first line of the run. The run prints a line every ten steps and one per phase. The cycle watchdog of the testbench stops a run that makes no AXI progress for 50,000 cycles.
+
+Setup
+~~~~~
 
 Each seed sets up the following:
 
 - layouts that cover every head dimension the build allows and every page size, one FP8 layout and one more at random, with the eight slots spread over them (random group size, causal flag, window and scales),
 - one or two sequences per layout, each bound to a home ring, with some full BF16 pages stored compressed,
-- one more sequence whose frame of one block answers every read with SLVERR,
-- random ring sizes and weighted round-robin weights.
+- one sequence whose frame of one block answers every read with SLVERR,
+- one sequence of more than eight blocks whose second block-table line answers every read with SLVERR,
+- random descriptor ring sizes (8 to 32 entries), completion ring sizes (8 or 16 entries) and weighted round-robin weights (1 to 6).
 
-Then it takes a fixed number of random steps, 40 on the default build and 20 on the smallest build, where every job costs eight times more cycles (``SK_MIX_STEPS`` or ``+sk_mix_steps`` overrides the count). Contexts start at up to 160 tokens and grow with appends. The steps are:
+Steps
+~~~~~
+
+A seed takes 60 random steps on the default build and 30 on the smallest build, where every job costs eight times more cycles. ``SK_MIX_STEPS`` or ``+sk_mix_steps`` overrides the count. Contexts start at up to 160 tokens and grow with appends.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +30,7 @@ Then it takes a fixed number of random steps, 40 on the default build and 20 on 
    * - Step
      - What it does
    * - attention
-     - a job on a random sequence and slot, 1 to 64 rows: decode, appending new rows, a partial range, a single token, an empty range, a query before the range (every row masked on a causal slot), or a query anywhere. About one job in thirty also gets an output range that answers writes with SLVERR.
+     - a job on a random sequence and slot, 1 to 64 rows: decode, appending new rows, a partial range, a single token, an empty range, a query before the range (every row masked on a causal slot), or a query anywhere
    * - copy, compress
      - a copy (sometimes partial) or a compress of a full page into a fresh frame
    * - migrate
@@ -36,19 +43,85 @@ Then it takes a fixed number of random steps, 40 on the default build and 20 on 
      - every ring is paused, a few jobs are queued on the slot, the slot is committed with a new configuration of the same layout, and the rings resume
    * - pause, drain, abort
      - ring control on a random ring
+   * - enable
+     - CTRL.ENABLE is cleared for 300 to 4,000 cycles and set again
+   * - fault
+     - one bus error, of a kind from the table below
    * - memory
      - new read latency (1 to 400 cycles, with jitter that reorders bursts of different IDs) and new stall rates on AR, R, AW, W and B
    * - idle
      - nothing for 50 to 3,000 cycles
 
 
-Expected statuses follow from the stimulus. A job that reads the failing frame or writes the failing output range must complete with bus error. A job still queued when its slot is rewritten (its ring index at or past HEAD while every ring is paused) must complete with stale slot. A job open on a ring when the ring is aborted may complete aborted or with the model's own status. A job reading a page whose entry changes from BF16 to compressed during a migration may complete with format mismatch. An appending job that does not succeed is run again with the same rows before any later job of its sequence is announced, so the model and the block agree again.
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Where the SLVERR is placed
+     - Expected record
+   * - Q read
+     - the Q rows of one decode or range job
+     - bus error
+   * - new rows read
+     - the new rows of one appending job
+     - bus error, then the step is run again
+   * - descriptor read
+     - the next descriptor of a ring, for one read
+     - tag 0 and bus error
+   * - KV read
+     - every read of one block's frame for 1,000 to 20,000 cycles
+     - bus error for jobs announced in that time that read the block
+   * - output write, LSE write
+     - the output rows or the LSE array of one job
+     - bus error
+   * - append write
+     - the first append write into the page that receives one job's new rows
+     - bus error, then the step is run again
+   * - copy read, copy write
+     - the first copy read of the source frame or the first copy write into the destination frame of one copy or compress
+     - bus error
+   * - record write
+     - the write of the record one to three places ahead of CRING_TAIL
+     - the job's own status, read from the W beat, and CRING_TAIL still moves on
+
+
+The two error sequences also give bus error to every job that reads the failing block or needs an entry of the failing block-table line.
+
+Phases
+~~~~~~
+
+Three phases run once per seed, each at a random step once no migration, drain, abort or pause is open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - What it does and checks
+   * - reset
+     - A few jobs are announced and ``rst_n`` is asserted with them in flight, together with a reset of the AXI memory model, which drops every open burst. During reset the AXI VALID and READY outputs, PREADY and ``irq`` must be low. After reset every readable register must read its reset value and no AXI transaction may start. The block is then programmed again (rings, completion ring, every slot at generation 1), and the appending steps that the reset cut short are run again.
+   * - completion ring fill
+     - The host stops reading records and announces short decodes until the completion ring is full. CRING_TAIL must then stay put and no record write may start for 1,000 to 4,000 cycles. The host then reads one record at a time, and every job must still complete exactly once.
+   * - abort replay
+     - A batch of 6 to 12 decodes is announced over the rings, and one ring is aborted while they run. The batch jobs of every sequence that lost no job to the abort are then run again with fresh output buffers and no abort, and their statuses, outputs and LSE must be bit-identical to the first run.
+
+
+Checks
+~~~~~~
+
+Expected statuses follow from the stimulus. A job still queued when its slot is rewritten (its ring index at or past HEAD while every ring is paused) must complete with stale slot. A job open on a ring when the ring is aborted may complete aborted or with the model's own status. A job reading a page whose entry changes from BF16 to compressed during a migration may complete with format mismatch. A job already open when a KV read fault starts may complete with bus error or with the model's status. An appending job that does not succeed is run again with the same rows before any later job of its sequence is announced, so the model and the block agree again.
+
+The cycles field of every record must lie between 1 and the number of cycles from the first read of the job's descriptor to the W beat of its record. A record completed as aborted or a descriptor that could not be read may report 0.
 
 The AXI memory fails the test on a read of a freed frame that is accepted after the write response of the invalidation's record, or that is still returning data at that point. Every freed frame is also filled with NaN and infinity patterns, so a late read that slipped through would change an output.
 
-The checks that the mix adds to the bench are: a paused ring's HEAD does not move, a drained ring has completed every job announced before the request and none after it, and the ring status bits after a drain and an abort.
+The mix also checks that a paused ring's HEAD does not move, that a drained ring has completed every job announced before the request and none after it, the ring status bits after a drain and an abort, and that no ring's HEAD and no CYCLES count moves while CTRL.ENABLE is clear.
 
-CI runs seeds 1 and 2 on the default and the smallest build, four pytest items. You run more seeds with ``make regress SEEDS=N``, which runs seeds 1 to N (``FIRST_SEED`` moves the start) on both builds, two at a time, and prints how many seeds passed and failed.
+Running it
+~~~~~~~~~~
+
+CI runs seeds 1 and 2 on the default and the smallest build, four pytest items. You run more seeds with ``make regress SEEDS=N``. It runs seeds 1 to N (``FIRST_SEED`` moves the start) on every build in ``REGRESS_BUILDS`` (both by default), two at a time, with three times the steps of a CI seed (``SK_REGRESS_SCALE`` sets another factor), and prints how many seeds passed and failed.
+
+RESULTS_PLACEHOLDER
 
 Parameter sweeps
 ----------------

@@ -236,6 +236,7 @@ class Mix:
         self.shapes = Counter()
         self.next_sequence = 1
         self.fault_jobs = []
+        self.armed = []
         self.record_faults = []
         self.record_writes = {}
         self.descriptor_reads = {}
@@ -506,10 +507,12 @@ class Mix:
             f"[{descriptor.start}, {descriptor.end}) qpos0 {descriptor.qpos0} new {descriptor.new_rows}"
             f"{' causal' if config.causal else ''}{f' window {config.window}' if config.window else ''}"
         )
-        self.inject_job_fault(fault, stream, descriptor, rows * config.head_dim)
+        error = self.inject_job_fault(fault, stream, descriptor, rows * config.head_dim)
         if fault is not None:
             label += f", {fault} fails"
         job = await self.submit(stream.ring, descriptor, label, stream)
+        if error is not None:
+            self.armed.append((job, error))
         job.kind = kind
         if new is not None:
             job.new_bits = self.new_rows_of(descriptor, config.head_dim)
@@ -540,16 +543,17 @@ class Mix:
         mem = self.env.mem
         pages = self.bench.host.pages
         if fault == "q read":
-            mem.inject_error(descriptor.q_addr, 2 * elements, write=False, ids={CONTROL_READ_ID})
-        elif fault == "new rows read":
-            mem.inject_error(descriptor.new_addr, 4 * descriptor.new_rows * stream.layout.head_dim, write=False, ids={CONTROL_READ_ID})
-        elif fault == "append write":
+            return mem.inject_error(descriptor.q_addr, 2 * elements, write=False, ids={CONTROL_READ_ID})
+        if fault == "new rows read":
+            return mem.inject_error(descriptor.new_addr, 4 * descriptor.new_rows * stream.layout.head_dim, write=False, ids={CONTROL_READ_ID})
+        if fault == "append write":
             frame = stream.seq.entries[descriptor.qpos0 // stream.seq.page].page
-            mem.inject_error(pages.frame_address(frame), 1 << pages.frame_shift, read=False, ids={APPEND_WRITE_ID}, bursts=1)
-        elif fault == "output write":
-            mem.inject_error(descriptor.out_addr, 2 * elements, read=False)
-        elif fault == "lse write":
-            mem.inject_error(descriptor.lse_addr, 4 * (elements // stream.layout.head_dim), read=False)
+            return mem.inject_error(pages.frame_address(frame), 1 << pages.frame_shift, read=False, ids={APPEND_WRITE_ID}, bursts=1)
+        if fault == "output write":
+            return mem.inject_error(descriptor.out_addr, 2 * elements, read=False)
+        if fault == "lse write":
+            return mem.inject_error(descriptor.lse_addr, 4 * (elements // stream.layout.head_dim), read=False)
+        return None
 
     def new_rows_of(self, descriptor, head_dim):
         count = descriptor.new_rows
@@ -943,13 +947,14 @@ class Mix:
         host = self.bench.host
         queue = stream.ring
         address = host.rings[queue] + DESCRIPTOR_BYTES * host.tails[queue]
-        self.env.mem.inject_error(address, DESCRIPTOR_BYTES, write=False, ids={CONTROL_READ_ID}, bursts=1)
+        error = self.env.mem.inject_error(address, DESCRIPTOR_BYTES, write=False, ids={CONTROL_READ_ID}, bursts=1)
         slot = self.prng.choice(self.slots_for(stream.layout))
         qtok = self.prng.randint(1, min(MAX_QUERY_TOKENS, MAX_ROWS // host.slots[slot].group))
         seq = stream.seq
         descriptor = self.bench.attention(seq, slot, self.rng, qtok=qtok, start=0, end=seq.length, qpos0=max(0, seq.length - qtok))
         job = await self.submit(queue, descriptor, f"decode on {stream.name} with an unreadable descriptor", model=False, record_tag=0)
         job.result = self.bench.engine.unreadable(queue, job.index)
+        self.armed.append((job, error))
         self.counts["descriptor read errors"] += 1
 
     async def kv_fault(self):
@@ -998,9 +1003,9 @@ class Mix:
             return
         target = host.pages.alloc()
         if kind == "copy read":
-            self.env.mem.inject_error(host.pages.frame_address(source), 1 << host.pages.frame_shift, write=False, port="r1", ids={COPY_READ_ID}, bursts=1)
+            error = self.env.mem.inject_error(host.pages.frame_address(source), 1 << host.pages.frame_shift, write=False, port="r1", ids={COPY_READ_ID}, bursts=1)
         else:
-            self.env.mem.inject_error(host.pages.frame_address(target), 1 << host.pages.frame_shift, read=False, ids={COPY_WRITE_ID}, bursts=1)
+            error = self.env.mem.inject_error(host.pages.frame_address(target), 1 << host.pages.frame_shift, read=False, ids={COPY_WRITE_ID}, bursts=1)
         if not stream.layout.fp8 and stream.seq.entries[block].format == PageFormat.BF16 and self.prng.random() < 0.5:
             slot = self.prng.choice(self.slots_for(stream.layout, bf16_size=True))
             descriptor = CompressDescriptor(host.take_tag(), slot, host.generations[slot], source, target)
@@ -1010,6 +1015,7 @@ class Mix:
             descriptor = CopyDescriptor(host.take_tag(), source, target, k_lines, v_lines)
             label = f"copy of {stream.name} block {block}, {kind} fails"
         job = await self.submit(queue, descriptor, label)
+        self.armed.append((job, error))
         if job.result.status == Status.SUCCESS:
             self.restate(job, Status.BUS_ERROR)
         self.counts[f"{kind} errors"] += 1
@@ -1024,6 +1030,11 @@ class Mix:
         self.counts["record write errors"] += 1
 
     def release_faults(self):
+        # Disarm the error of a job that completed without meeting it (aborted or lost to the reset), so its repeat is not hit
+        for job, error in list(self.armed):
+            if job.record is not None:
+                self.env.mem.remove_error(error)
+                self.armed.remove((job, error))
         for stream, job, hold in list(self.fault_jobs):
             if job.record is not None:
                 stream.holds.discard(hold)
@@ -1188,6 +1199,7 @@ class Mix:
         self.rings = [RingControl() for _ in range(RING_COUNT)]
         await self.program_rings()
         await self.program_slots(again=True)
+        self.release_faults()
         for stream in self.streams:
             stream.holds = {hold for hold in stream.holds if not hold.startswith("abort")}
             self.find_repairs(stream)
