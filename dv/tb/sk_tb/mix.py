@@ -252,6 +252,7 @@ class Mix:
         self.log.info("mix: seed %d", self.seed)
         self.env = TopEnv(self.dut, seed=self.seed, read_config=ReadPortConfig(latency=120, latency_jitter=120), write_config=WritePortConfig())
         await self.env.start()
+        self.env.watchdog.describe = self.describe
         build = build_params()
         self.build = build
         self.steps = mix_steps(build)
@@ -1383,6 +1384,14 @@ class Mix:
                 await self.advance()
                 await self.idle_short()
         await self.finish()
+
+    def describe(self):
+        """Bus state and what the mix still waits for, for the watchdog message."""
+        rings = [("paused " if ring.paused else "") + ("draining " if ring.drain else "") + ("aborting" if ring.abort else "") for ring in self.rings]
+        moves = [f"{move.stream.name} block {move.block} in {move.state}" for move in self.migrations]
+        holds = {stream.name: sorted(stream.holds) + [f"{len(stream.repairs)} repeats"] for stream in self.streams if stream.holds or stream.repairs}
+        open_jobs = [job.label for job in self.open_jobs()][:4]
+        return f"{self.env.describe()}, rings {rings}, migrations {moves}, holds {holds}, open jobs {open_jobs}"
 
     def busy(self):
         return (
