@@ -121,7 +121,36 @@ Running it
 
 CI runs seeds 1 and 2 on the default and the smallest build, four pytest items. You run more seeds with ``make regress SEEDS=N``. It runs seeds 1 to N (``FIRST_SEED`` moves the start) on every build in ``REGRESS_BUILDS`` (both by default), two at a time, with three times the steps of a CI seed (``SK_REGRESS_SCALE`` sets another factor), and prints how many seeds passed and failed.
 
-RESULTS_PLACEHOLDER
+Results
+~~~~~~~
+
+The testbench of 2fea556, without the coverage sampling that was merged under it, was run against the design RTL of main at that commit (unchanged since d96477c) on 2026-12-21, on a machine shared with other runs (load average about 35 on 8 cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Builds
+     - Seeds and steps
+     - Result
+   * - ``make regress SEEDS=8 SK_REGRESS_SCALE=1``
+     - default, smallest
+     - 1 to 8, 60 steps (default) and 30 steps (smallest)
+     - 14 passed, smallest build seeds 3 and 6 failed (below)
+   * - the same command on the testbench of 93bf249
+     - default
+     - 1 to 7, 60 steps
+     - 6 passed, seed 7 failed on two testbench faults (below), then the run was stopped
+
+
+In that run the CI seeds 1 and 2 took 177 to 297 s of wall time on the default build and 302 to 931 s on the smallest build, so the aim of about 120 s per CI item was not shown under that load. A seed reaches 55 to 90 descriptors.
+
+Seed 7 on 93bf249 found two faults of the testbench, not of the design. A migration copy retried after a ring abort ran before the repeat of the append that the abort had cut short, so the model's copy held rows that the block's copy could not. A frame was filled with poison while an append into it was still open, so the check of that append read the poison. Both are fixed in 2fea556, where seed 7 passes. The same run also stopped once on the cycle watchdog after the last step, with no AXI transaction open, while the mix waited for a quiet moment for its phases.
+
+On 2fea556, seed 3 on the smallest build failed on a third testbench fault. An appending job with a one-shot append write error was lost to the mid-traffic reset before it met the error, and its repeat met it instead. 8ab4399 disarms the error of a job that completes without meeting it. Seed 6 on the smallest build stopped on the cycle watchdog in the same way as seed 7 above, after its last step and before its first phase, with no AXI transaction open and no mismatch before. Its cause is open. From 3597bda on, the watchdog message names the mix's open migrations, ring states, holds and open jobs.
+
+Not run: ``make regress SEEDS=20`` on both builds, and any seed at the regression length of three times the CI steps, because one seed took 3 to 15 minutes on the shared machine.
+
 
 Parameter sweeps
 ----------------

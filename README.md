@@ -67,7 +67,7 @@ bash .ci/run
 | `make mutants` | yes | the mutants of `dv/mutants/mutants.csv` whose recorded run times fit the budget, and every cited equivalence proof (`MUTANT_BUDGET=` runs every row) |
 | `make test-small` | no | every top-level case on the smallest build |
 | `make targets` | no | the target measurements alone, on the default build |
-| `make regress SEEDS=N` | no | N seeds of the random mix, with the count of passing and failing seeds |
+| `make regress SEEDS=N` | no | N seeds of the random mix on both builds, each three times as long as a CI seed, with the count of passing and failing seeds |
 | `make sweep` | no | every sweep point, compared with the default build and the model. Only LANES=64 has been simulated (bit-identical, 2026-12-20, on the RTL before d96477c), see `doc/verification.rst` |
 | `make durations` | no | records the item times of the last `make test` in `dv/durations.txt`, from which `make test` orders its items |
 | `make model` | no | the Murphi models (needs Debian's `rumur`) |
@@ -151,7 +151,9 @@ RAMs over 4,096 bits are tiled from the ASAP7 fakeram and fakeregfile macros. Ea
 - Nine mutants (rows 69, 80, 90, 94, 96, 98, 100, 109 and 119) survive their unit tests with no killing test or equivalence proof, and the top-level selection has not been run for survivors. Row 90 looks equivalent (its reset value is never read) but has no proof.
 - Formal limits: the RTL walker's translation property is bounded at depth 18, the reorder buffer is proved at MAX_BURSTS=2 only, and the job-table proof shows at most one completion per job and no lost completion, but not that every job completes.
 - The simulation sweep has run only the LANES=64 point and the smallest build (both bit-identical to the default build and the model); the other nine points have not been simulated. `make sweep` takes about two hours on 8 cores.
-- The random mix runs seeds 1 and 2 on both builds in CI, with short seeds (14 to 35 descriptors). It injects bus errors only on KV reads of one page and on output writes, never resets in mid-traffic, never fills the completion ring and does not check the record's cycle count, and it checks an abort's bystanders against the model, not against a rerun without the abort.
+- `make regress SEEDS=8` at the CI length passed 14 of 16 seeds on 2fea556. Seed 3 on the smallest build failed on a testbench fault, fixed in 8ab4399. Seed 6 on the smallest build (and seed 7 on the default build with the testbench of 93bf249) stopped on the cycle watchdog after its last step, with no AXI transaction open, while the mix waited for its phases. The cause is open. See `doc/verification.rst`.
+- The random mix still has limits. Block-table read errors come only from one sequence whose second table line always fails, never from a line read again after an invalidation. The abort check reruns a batch of decodes within the same run, not the whole seed. Records written just before the mid-traffic reset but not yet read are counted as lost and not checked. The record's cycles field is checked only for zero and against an upper bound.
+- The CI items of the random mix (seeds 1 and 2) took 177 to 297 s on the default build and 302 to 931 s on the smallest build under a load average of about 35 on 8 cores, above the aim of about 120 s. `make regress SEEDS=20` and seeds at the regression length (three times the CI steps) have not been run.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
 - A probe that released reset on a clock edge tripped the `sk_reg_slice_chk` assertion in the fetch engine. It was not investigated.
 - `.ci/run` has not been run since `make test` ran a selection on the smallest build and the checks began to run beside it. Its time in Build and test is an estimate from the recorded figures.
