@@ -196,3 +196,74 @@ The table gives the last ``make sweep`` result of every point. A point passes wh
      - none
 
 The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs twelve top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
+
+Coverage
+--------
+
+``make coverage`` measures how much of the design the top-level suite reaches. It builds both shipped designs again with ``SK_COVERAGE=1``, which makes the runner add ``--coverage-line --coverage-toggle --coverage-user`` to the Verilator options and place the models in folders of their own (names ending in ``_cov`` under ``build/coverage/sim``). The normal builds and their run times are not affected. The target then runs every test of ``dv/tests`` on these models, the mix with its CI seeds included, with ``COVERAGE_JOBS`` (3) pytest workers. At the end of every simulation Verilator writes ``coverage.dat`` and the testbench writes ``sk_bins.json`` into the run folder.
+
+``dv/coverage/merge.py`` merges the data of every run with ``verilator_coverage --write``, sums the testbench bins over the runs, and writes annotated sources to ``build/coverage/annotated``, where every line with a missed point is marked. ``dv/coverage/report.py`` then prints the report and keeps a copy in ``build/coverage/report.txt``. It has these sections:
+
+- the testbench bins with their hit counts, and every bin not hit by name,
+- the cover points of the checkers, summed over both builds, and every point not hit by name,
+- line, branch and toggle coverage of every RTL source, with the totals and every source under 90% of its lines,
+- the same per folder of ``rtl``, and the excluded sources with their reasons,
+- the summary of ``verilator_coverage`` over every source, exclusions included.
+
+The target fails when a simulation leaves no data, when a data line cannot be parsed, or when a section would be empty. It also fails when a test fails, but prints the report first. Tests listed in ``dv/known_issues.txt`` are strict expected failures there as well.
+
+Bins
+~~~~
+
+Events inside a unit are ``cover property`` statements in its bound checker. Events that the host can see are counted by ``dv/tb/sk_tb/coverage.py``, which samples every descriptor when the host places it in a ring, every record when the host reads it, and every slot commit. Verilator's ``get_coverage()`` returns 0 for covergroups, so the counts are read from the data file, and the checkers use plain ``cover property`` statements only. Note that Verilator gives every iteration of a generate loop, and every instance of a checker, one shared point. Cover points that must be told apart are therefore written out one by one, and a star in a reported name (``u_decoder_*``) stands for the instances whose counts were added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Where
+     - Sampled when
+   * - job shape: format (BF16, FP8, compressed) x head dimension x page size
+     - ``coverage.py``
+     - an attention descriptor is placed. A job counts as compressed if any block of its range is stored compressed.
+   * - group size and query tokens at 1, 2 to 15, and 16
+     - ``coverage.py``
+     - an attention descriptor is placed
+   * - ranges: start and end inside a page, several pages with a partial final page, a single token, an empty range
+     - ``coverage.py``
+     - an attention descriptor is placed
+   * - masks: causal, window, both, a range starting after token 0, and a row whose every score is masked
+     - ``coverage.py``
+     - a descriptor is placed, or a record with a nonzero masked-row field is read
+   * - every completion status and every command kind, an unknown opcode included
+     - ``coverage.py``
+     - a record is read, or a descriptor is placed
+   * - appends in BF16 and FP8, and a slot committed while a job that names it is queued
+     - ``coverage.py``
+     - a descriptor is placed, or a slot is committed
+   * - pause, drain and abort of a ring with jobs queued, with jobs running, and with jobs running while KV bursts are out
+     - ``sk_top_cover_chk``
+     - every cycle. Pause counts on its rising edge, drain and abort on their request pulse.
+   * - all 16 read IDs used on a port, every KV ID (0 to MAX_BURSTS - 1) and the port's side ID used on a port, every reorder region holding a burst in flight, a full reorder buffer
+     - ``sk_kv_fetch_chk``
+     - every cycle, counting the IDs used since reset
+   * - walker hit, miss, merge, four walks in flight, a re-walk after an invalid entry, a walk answered stale after an invalidation, an invalidation that clears a fill in progress, an epoch flip with translations still held
+     - ``sk_bt_walker_chk``
+     - every cycle
+   * - escape code, Rice parameters 0 to 7, halving of the running sum, and a plane command arriving with the word FIFO empty
+     - ``sk_comp_decoder_chk`` (codes of lane 0)
+     - every decode step
+   * - compress that keeps the compressed planes, and compress that falls back to raw planes
+     - ``sk_append_copy_copy_chk``
+     - the result is reported
+   * - AW and W backpressure on each write client (output, record, append, copy)
+     - ``sk_finalize_arb_chk``
+     - every cycle
+   * - a record waiting on a full completion ring
+     - ``sk_queue_record_chk``
+     - every cycle
+
+Line coverage
+~~~~~~~~~~~~~
+
+Line and branch coverage are counted per source file of ``rtl``, which holds one module. The checkers and the behavioural models of the RAM macros are excluded, each with its reason in ``dv/coverage/exclusions.txt``. A source that reaches less than 90% of its lines is listed in the README with its reason. The requirement is 90% of the lines and branches of the RTL, and the README gives the figures of the last run with its commit and date.

@@ -23,7 +23,7 @@ Samarkand-PAE is a paged-attention engine for large-language-model inference, wr
 | `doc/interface.rst` | ports, registers, descriptors, records, block tables, page formats, job semantics, ordering, host procedures, reset, targets |
 | `doc/arithmetic.rst` | the exact arithmetic (FP32 rules, trees, exp2, log2, reciprocal, FP8, attention datapath) |
 | `doc/microarchitecture.rst` | the units as built, internal interfaces, pipelines, RAMs (with the generated `doc/ram_inventory.rst`) |
-| `doc/verification.rst` | the random mix test and the parameter sweeps |
+| `doc/verification.rst` | the random mix test, the parameter sweeps and coverage |
 | `doc/formal.rst` | the SymbiYosys proofs and the mutant runs |
 | `doc/fence_model.rst` | the Murphi models of the translation and invalidation protocol and of the walker pipeline, and the walker proof |
 | `doc/synthesis.rst` | synthesis, constraints, layout flow and their results |
@@ -69,6 +69,7 @@ bash .ci/run
 | `make targets` | no | the target measurements alone, on the default build |
 | `make regress SEEDS=N` | no | N seeds of the random mix on both builds, each three times as long as a CI seed, with the count of passing and failing seeds |
 | `make sweep` | no | every sweep point, compared with the default build and the model. Only LANES=64 has been simulated (bit-identical, 2026-12-20, on the RTL before d96477c), see `doc/verification.rst` |
+| `make coverage` | no | line, branch, toggle and functional coverage of the top-level suite on instrumented builds, with a report per bin and per RTL source (`BUILDS=small COVERAGE_SELECT=small-` for the smallest build alone) |
 | `make durations` | no | records the item times of the last `make test` in `dv/durations.txt`, from which `make test` orders its items |
 | `make model` | no | the Murphi models (needs Debian's `rumur`) |
 | `make synth-units`, `make synth` | no | synthesis and timing of each unit and cell, and of `sk_top`, on ASAP7 |
@@ -141,13 +142,66 @@ RAMs over 4,096 bits are tiled from the ASAP7 fakeram and fakeregfile macros. Ea
 
 `make formal` proves 15 properties (FIFOs, arbiters, walker fence, reorder-buffer regions, job table, tile credits, and the RTL walker's translation property), listed with their depths in `doc/formal.rst`. `make mutants` over the whole table on 53f7b59 (2026-12-20): 96 mutants, 83 killed, 4 shown equivalent by proof, 9 survivors. `make model` explores 3.8 million states of the fence message model in 113 s and 2.7 million states of the walker pipeline model in 46 s.
 
+### Coverage
+
+`make coverage` has not yet completed a run of the whole suite. The instrumented default build did not finish compiling in the time available (49 of its 251 objects after 18 minutes at two compile jobs on a loaded 8-core machine), so the figures below come from the smallest build alone, with the RTL and checkers of 079da0a, on 2026-12-21. `make coverage BUILDS=small COVERAGE_SELECT=small-` ran on a model built in about 17 minutes at three compile jobs. It was stopped after 8 items because its sources changed during the run, and further small cases then ran on the same model with `SK_COVERAGE=1 SK_KEEP_BUILD=1` and three workers, longest first, until the time ran out. 16 of the 61 small cases completed, all passing. `dv/coverage/merge.py` and `dv/coverage/report.py` then gave the figures below.
+
+The 16 cases are `append_response_held_after_attention`, `growing_sequence`, `rows_straddling_a_page_boundary`, `decode_and_masked_rows`, `compress_and_use`, `compress_validation`, `copy_commands`, `chunked_prefill`, `compressed_decode`, `invalidations_under_load`, `migrations_with_held_translations`, `reset_in_mid_traffic`, `migrate_under_running_jobs`, `migration_target`, `abort_with_bursts_in_flight` and `failures_with_new_rows`. The mix seeds and the other 45 small cases did not run, and no default-build case ran.
+
+An item takes about nine times longer on the instrumented model than its time in `dv/durations.txt` on that machine (`growing_sequence` 343 s against 39 s). With the two instrumented builds on top, coverage cannot fit in the 30 minutes that CI aims at, so `make coverage` stays outside CI.
+
+| Folder | Lines | Branches | Toggles |
+|---|---|---|---|
+| `rtl/append` | 94.4% (204/216) | 94.2% | 76.7% |
+| `rtl/arith` | 96.1% (513/534) | 87.6% | 95.3% |
+| `rtl/common` | 99.4% (311/313) | 96.9% | 88.0% |
+| `rtl/decoder` | 91.3% (115/126) | 89.0% | 89.0% |
+| `rtl/fetch` | 96.9% (156/161) | 91.4% | 73.7% |
+| `rtl/finalize` | 100% (85/85) | 97.4% | 77.1% |
+| `rtl/qo` | 95.1% (39/41) | 97.0% | 91.3% |
+| `rtl/queue` | 96.8% (92/95) | 94.9% | 49.7% |
+| `rtl/ram` | 38.9% (14/36) | 68.3% | 96.0% |
+| `rtl/regs` | 90.4% (103/114) | 86.0% | 69.6% |
+| `rtl/score` | 100% (50/50) | 97.5% | 88.1% |
+| `rtl/softmax` | 100% (56/56) | 98.8% | 97.9% |
+| `rtl/value` | 100% (38/38) | 98.6% | 93.2% |
+| `rtl/walker` | 100% (68/68) | 98.1% | 60.0% |
+| `rtl/if`, `rtl/top` | no lines | no branches | 73.8%, 68.9% |
+| all RTL | 95.4% (1,844/1,933) | 93.8% (2,388/2,546) | 81.2% |
+
+The checkers and the behavioural RAM models are excluded (`dv/coverage/exclusions.txt`). The report lists every source file. These sources reached less than 90% of their lines:
+
+| Source | Lines | Reason |
+|---|---|---|
+| `sk_ram_1r1w.sv`, `sk_ram_sp.sv` | 40.7%, 33.3% | The missed lines are the constant function that picks the macro shape, which runs during elaboration and never in simulation. |
+| `sk_log2.sv`, `sk_recip.sv` | 53.8%, 76.2% | The branches for zero, infinite and NaN inputs were not reached by the cases that ran. |
+| `sk_bf16_mul.sv`, `sk_bf16_round.sv` | 77.8%, 83.3% | NaN and infinity operands. The cases with non-finite K, Q or V values (`test_formats.py`, `test_ranges.py`) did not run. |
+| `sk_fp8_quant.sv`, `sk_append_copy_wdata.sv` | 82.4%, 69.2% | FP8 appends. No FP8 case ran. |
+| `sk_page_decoder.sv` | 86.9% | The FP8 path and the slice setup of head dimensions above 64, which the smallest build does not have. |
+| `sk_regs.sv` | 86.4% | Ring pause and drain writes and some register paths. `test_registers.py` and the pause and drain cases did not run. |
+
+These bins were not hit. The model of this run still gave the read IDs, the write clients and the Rice parameters one shared point each (fixed in 0ba286a, not yet measured), so those bins appear only as totals: some read ID, some Rice parameter and some W stall were hit, and no AW stall was.
+
+| Bins | Reason |
+|---|---|
+| every shape at head dimension 128 and 256 (18 bins) | The smallest build has MAX_HEAD_DIM=64, and no default-build case ran. |
+| FP8 shapes at D=64, `append.fp8` | No FP8 case ran. |
+| `range.empty`, `range.single_token` | `test_ranges.py` and the mix did not run. |
+| `slot.rewritten_under_queued_job` | The mix and `stale_slot_generation` did not run. |
+| `status.DECODE_ERROR`, `status.FORMAT_MISMATCH` | `compressed_truncated` and `format_mismatch` did not run. |
+| walker: four walks in flight, re-walk of an invalid entry, a fill cut by an invalidation | Not reached by the cases that ran. The other invalidation cases and the mix did not run. |
+| AW stall on any write client | Not reached by the cases that ran. `heavy_backpressure` did not run. |
+| a record waiting on a full completion ring | `completion_ring_full` did not run. |
+| pause and drain with jobs queued, running or holding bursts | `pause_ring` and `drain_ring` did not run. Abort was hit in all three states. |
+| all 16 read IDs used on one port | Cannot be hit. A KV burst takes its reorder region as ID (0 to MAX_BURSTS - 1) and the side reads take 14 on port 0 and 15 on port 1, so IDs 8 to 13 are never used. |
+
 ## Known issues
 
 - The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the rounded FP64 result. `test_targets[default-accuracy_against_fp64]` is the one entry of `dv/known_issues.txt`.
 - `sk_softmax` at LANES=512 misses setup by 22.3 ps before placement (one attempt). The path runs from `active` through the issue group select to the 64 score-bank read-address pins, an unbuffered net. Registering the bank read address would fix it at one cycle more of sigma latency. That change (948e3cd, +620.3 ps) is not yet on main.
 - Synthesis is incomplete. `sk_top` has no row at any size: the smallest build was still before technology mapping after 116 minutes on the shared machine. `sk_qo_store`, `sk_score_array` and `sk_value_array` have no row of the current RTL, so the 360 MHz clock is not yet shown for the whole block.
 - Layout: `sk_regs` reached global routing with every slack positive, but its detailed routing did not finish, so it has no DRC count and is not signed off. No other unit and no build of `sk_top` has been laid out, because every other unit with a synthesis row is past 40,000 cells (`doc/synthesis.rst`, What was not laid out).
-- No functional or line coverage is collected yet (`make coverage` does not exist).
+- Coverage has been measured on 16 of the 61 small cases only, with no default-build case (see Coverage). No directed test was added for the bins that were not hit.
 - Nine mutants (rows 69, 80, 90, 94, 96, 98, 100, 109 and 119) survive their unit tests with no killing test or equivalence proof, and the top-level selection has not been run for survivors. Row 90 looks equivalent (its reset value is never read) but has no proof.
 - Formal limits: the RTL walker's translation property is bounded at depth 18, the reorder buffer is proved at MAX_BURSTS=2 only, and the job-table proof shows at most one completion per job and no lost completion, but not that every job completes.
 - The simulation sweep has run only the LANES=64 point and the smallest build (both bit-identical to the default build and the model); the other nine points have not been simulated. `make sweep` takes about two hours on 8 cores.
