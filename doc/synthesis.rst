@@ -51,7 +51,7 @@ A run whose sources and flow settings are unchanged is not repeated. Each run re
 
   python3 syn/summary.py stale build/synth/*/summary.json
 
-Yosys and ABC are single-threaded. Memory is not the limit for a unit: ``sk_page_decoder`` with 210,280 cells peaked at 0.8 GB. Time is. On the shared machine that run took 30 minutes, and ``SYNTH_JOBS`` should stay at two or less when others are working.
+Yosys and ABC are single-threaded. Memory is not the limit for a unit: ``sk_append_copy`` with 292,505 cells peaked at 1.2 GB. Time is. On the shared machine that run took 35 minutes, and ``SYNTH_JOBS`` should stay at two or less when others are working.
 
 Flow set-up
 -----------
@@ -177,9 +177,9 @@ The RAM inventory in the microarchitecture document lists every instance of both
 Top-level size
 --------------
 
-``make synth`` synthesizes ``sk_top`` at the smallest build (``LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16``) unless you set ``SYNTH_TOP_PARAMS``. Time rules out a larger build, and memory is not known to. The unit runs at the default parameters already add up to 1,008,701 cells without ``sk_append_copy``, ``sk_qo_store`` and the two arrays (two page decoders of 210,280 cells each, ``sk_finalize`` 203,987, ``sk_softmax`` 133,797, ``sk_kv_fetch`` 115,722, ``sk_bt_walker`` 66,251, ``sk_queue_mgr`` 45,684 and ``sk_regs`` 22,700). These runs used 2.6 to 17 s of CPU time per 1000 cells, which puts the default build at one to five hours on a free core before ``sk_append_copy`` (292,505 cells) and the arrays are counted. The 210,280-cell page decoder peaked at 0.8 GB and the smallest top held 3.3 GB before technology mapping, so a 24 GB machine has room for a larger build, but no run has shown it. ``LANES=128`` shrinks the arrays, the softmax, ``sk_finalize`` and ``sk_qo_store``, but the page decoders, ``sk_kv_fetch``, ``sk_bt_walker``, ``sk_queue_mgr`` and ``sk_regs`` keep their default size, which is already 670,917 cells. On a shared machine a synthesis run gets a fraction of a core, so ``make synth`` stays at the smallest build, the only one with a chance to finish within a working day there.
+``make synth`` synthesizes ``sk_top`` at the smallest build (``LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16``) unless you set ``SYNTH_TOP_PARAMS``. Time rules out a larger build, and memory is not known to. The unit runs at the default parameters already add up to 1,301,206 cells without ``sk_qo_store`` and the two arrays (``sk_append_copy`` 292,505, two page decoders of 210,280 cells each, ``sk_finalize`` 203,987, ``sk_softmax`` 133,797, ``sk_kv_fetch`` 115,722, ``sk_bt_walker`` 66,251, ``sk_queue_mgr`` 45,684 and ``sk_regs`` 22,700). These runs used 2.6 to 17 s of CPU time per 1000 cells, which puts the default build at one to six hours on a free core before the arrays are counted. The 292,505-cell ``sk_append_copy`` peaked at 1.2 GB and the smallest top held 3.3 GB before technology mapping, so a 24 GB machine has room for a larger build, but no run has shown it. ``LANES=128`` shrinks the arrays, the softmax, ``sk_finalize`` and ``sk_qo_store``, but the page decoders, ``sk_kv_fetch``, ``sk_bt_walker``, ``sk_queue_mgr`` and ``sk_regs`` keep their default size, which is already 670,917 cells. On a shared machine a synthesis run gets a fraction of a core, so ``make synth`` stays at the smallest build, the only one with a chance to finish within a working day there.
 
-The table has no ``sk_top`` row. A synthesis of the smallest build on the RTL of 1570486 (the same RTL as d96477c) started at 23:33 UTC. At 01:29 UTC, after 116 minutes of wall-clock time and 24 minutes of CPU time, Yosys had mapped the flops to library cells and was still in the generic optimization before ABC maps the logic, with 3.3 GB of memory in use.
+The table has no ``sk_top`` row. A synthesis of the smallest build on the RTL of 1570486 (the same RTL as d96477c) started at 23:33 UTC. At 01:53 UTC, after 140 minutes of wall-clock time, Yosys had finished the generic optimization and ABC was mapping the kept modules one at a time. It had reached the lanes of the compressed decoder in the K-plane page decoder, and Yosys held 3.3 GB.
 
 Layout
 ------
@@ -218,7 +218,7 @@ Layout memory grows with the cell count, about 18 GB for 60,000 cells. Watch the
 Layout results
 ~~~~~~~~~~~~~~
 
-``make layout`` was run on ``sk_regs`` at its default parameters, on the RTL and flow settings of d96477c with ``NUM_CORES=2``, starting from the netlist of its synthesis run through ``LAYOUT_NETLIST``. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 17 minutes of wall-clock time, and global routing took 40 minutes, most of it in pin access, with a peak of 0.95 GB. Detailed routing started at 01:05 UTC. Its pin access was still running at 01:25 UTC, and detailed routing had not finished at 01:55 UTC. The table therefore gives the figures that ``syn/layout_report.py --stage grt`` printed after global routing. That command fails, as it must, because an unrouted layout has no DRC count and is not signed off.
+``make layout`` was run on ``sk_regs`` at its default parameters, on the RTL and flow settings of d96477c with ``NUM_CORES=2``, starting from the netlist of its synthesis run through ``LAYOUT_NETLIST``. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 17 minutes of wall-clock time, and global routing took 40 minutes, most of it in pin access, with a peak of 0.95 GB. Detailed routing started at 01:05 UTC. At 01:53 UTC its first pass was 80% through after 25 minutes of routing, with 3758 violations open and 7.1 GB of memory in use, and the repair passes were still to come. The table therefore gives the figures that ``syn/layout_report.py --stage grt`` printed after global routing. That command fails, as it must, because an unrouted layout has no DRC count and is not signed off.
 
 The second column is the one earlier layout, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on the RTL of 8ecc076 (before the arithmetic cells were reworked), which checked the flow and the report script. Its detailed routing took 2 hours 15 minutes at about a fifth of a core, with a peak of 3.5 GB, and went from 600 violations to none. It used the same utilization and placement density as ``sk_regs``, so its slow routing did not come from a tighter floorplan.
 
@@ -465,14 +465,23 @@ The first table gives every synthesis run of the current RTL at the default para
      - 1047.4
      - 13.7
    * - ``sk_append_copy``
-     - d96477c-dirty
-     - 2026-12-20
+     - d96477c
+     - 2026-12-21
      - 292505
      - 52357.6
      - 36032
      - 32x128x64 8x128x64 8x64x64
      - 451.3
      - -22.3
+   * - ``sk_qo_store``
+     - d96477c
+     - 2026-12-21
+     - 107200
+     - 79197.1
+     - 14551
+     - 24x256x256
+     - 1613.5
+     - -4.9
    * - ``sk_kv_fetch``
      - d96477c
      - 2026-12-20
@@ -776,6 +785,21 @@ The first table gives every synthesis run of the current RTL at the default para
      - 38
      - ``ctx_ctx[35]``
      - ``u_append_copy.u_rows.u_fill.u_quant.g_lane[3].u_quant.s1_product[29]$_DFFE_PP_/D``
+   * - ``sk_qo_store``
+     - 1613.5
+     - 13
+     - ``ml_rd_ctx``
+     - ``u_qo_store.u_ml.ml.rd_m[0]$_DFFE_PP_/D``
+   * -
+     - 1613.5
+     - 13
+     - ``ml_rd_ctx``
+     - ``u_qo_store.u_ml.ml.rd_m[10]$_DFFE_PP_/D``
+   * -
+     - 1613.5
+     - 13
+     - ``ml_rd_ctx``
+     - ``u_qo_store.u_ml.ml.rd_m[11]$_DFFE_PP_/D``
    * - ``sk_kv_fetch``
      - 1277.7
      - 19
@@ -792,7 +816,7 @@ The first table gives every synthesis run of the current RTL at the default para
      - ``xlat_epoch``
      - ``u_kv_fetch.g_plane[0].u_rob.u_items.storage[4][47]$_DFFE_PP_/D``
 
-The ``sk_append_copy`` run recorded ``d96477c-dirty`` because test files were uncommitted in its working tree, and its RTL is that of d96477c. The ``sk_softmax`` row is of 948e3cd, see Known issues. ``sk_qo_store``, ``sk_score_array``, ``sk_value_array`` and ``sk_top`` have no row.
+The ``sk_softmax`` row is of 948e3cd, see Known issues. ``sk_qo_store``, ``sk_score_array``, ``sk_value_array`` and ``sk_top`` have no row.
 
 
 Failing paths
@@ -813,7 +837,7 @@ The flow refuses every flop array over 4096 bits, because such arrays must go th
 Known issues
 ------------
 
-* ``sk_top`` has no synthesis row and no layout at any size. The smallest build had not finished synthesis after 116 minutes on the shared machine, see Top-level size.
+* ``sk_top`` has no synthesis row and no layout at any size. The smallest build was still in technology mapping after 140 minutes on the shared machine, see Top-level size.
 * ``sk_qo_store``, ``sk_score_array`` and ``sk_value_array`` have no synthesis row of the current RTL. The ``sk_softmax`` row is of 948e3cd, which registers the score-bank read address and is not yet on main. The last run of the softmax as it is on main was on 9bfe059, before the RAM shape rule and a small change in ``sk_softmax_arrive``, and it missed setup by 22.3 ps.
 * The layout of ``sk_regs`` has no detailed routing result, so it has no DRC count and is not signed off. No other unit has a layout of the current RTL, see What was not laid out.
 * ``sk_kv_fetch`` and ``sk_append_copy`` miss hold at BC before placement on paths into macro write data, see Failing paths. Only a layout of these units can show that hold repair closes them.
