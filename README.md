@@ -205,7 +205,7 @@ These bins were not hit. The model of this run still gave the read IDs, the writ
 - Nine mutants (rows 69, 80, 90, 94, 96, 98, 100, 109 and 119) survive their unit tests with no killing test or equivalence proof, and the top-level selection has not been run for survivors. Row 90 looks equivalent (its reset value is never read) but has no proof.
 - Formal limits: the RTL walker's translation property is bounded at depth 18, the reorder buffer is proved at MAX_BURSTS=2 only, and the job-table proof shows at most one completion per job and no lost completion, but not that every job completes.
 - The simulation sweep has run only the LANES=64 point and the smallest build (both bit-identical to the default build and the model); the other nine points have not been simulated. `make sweep` takes about two hours on 8 cores.
-- `make regress SEEDS=8` at the CI length passed 14 of 16 seeds on 2fea556. Seed 3 on the smallest build failed on a testbench fault, fixed in 8ab4399. Seed 6 on the smallest build (and seed 7 on the default build with the testbench of 93bf249) stopped on the cycle watchdog after its last step, with no AXI transaction open, while the mix waited for its phases. The cause is open. See `doc/verification.rst`.
+- `make regress SEEDS=8` at the CI length passed 14 of 16 seeds on 2fea556. Seed 3 on the smallest build failed on a testbench fault, fixed in 8ab4399. Seed 6 on the smallest build (and likely seed 7 on the default build with the testbench of 93bf249) stopped on the cycle watchdog because a ring's STATUS.ABORTING stayed 1 after every job of its abort had completed. This looks like a design fault and is open. See `doc/verification.rst`.
 - The random mix still has limits. Block-table read errors come only from one sequence whose second table line always fails, never from a line read again after an invalidation. The abort check reruns a batch of decodes within the same run, not the whole seed. Records written just before the mid-traffic reset but not yet read are counted as lost and not checked. The record's cycles field is checked only for zero and against an upper bound.
 - The CI items of the random mix (seeds 1 and 2) took 177 to 297 s on the default build and 302 to 931 s on the smallest build under a load average of about 35 on 8 cores, above the aim of about 120 s. `make regress SEEDS=20` and seeds at the regression length (three times the CI steps) have not been run.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
