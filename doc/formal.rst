@@ -64,11 +64,15 @@ Properties
        beats, and beats return only for bursts in flight.
    * - ``sk_queue_table`` (``sk_queue_table_prop_chk``)
      - An entry is in use exactly from dispatch to the end of its record write. A
-       completion is offered only for a dispatched job whose record has not started, and
-       stays offered until its record starts, so every dispatched job is recorded at most
-       once and its completion is never lost. The free entry offered is free.
+       completion is offered for a dispatched job exactly when the events of its kind have
+       arrived, and it stays offered until its record starts, so every dispatched job is
+       recorded at most once and its completion is never lost. The free entry offered is
+       free. Every job holds its entry for at most 30 cycles when its neighbours keep to
+       their bounds (bounded response).
      - Dispatch uses free entries, the record writer starts only completed entries and
-       finishes only started ones.
+       finishes only started ones. For the bounded response: the events of a job arrive
+       within 16 cycles of dispatch, the record writer starts an offered completion within
+       8 cycles and finishes a record within 4 cycles.
    * - ``sk_score_drain`` (``sk_score_drain_prop_chk``)
      - Credits plus tiles held by the softmax always equal the two tile credits, a tile
        starts only with a credit, and the count of pending tile starts matches the tile
@@ -98,82 +102,83 @@ translation proof is unbounded, by property-directed reachability (``abc pdr``).
      - ``sk_rr_arb``, N=3
      - unbounded
      - pass
-     - 2 s
+     - 3 s
    * - ``sk_arb_rr_n4``
      - ``sk_rr_arb``, N=4
      - unbounded
      - pass
-     - 2 s
+     - 4 s
    * - ``sk_arb_wrr_n3_w2``
      - ``sk_wrr_arb``, N=3, WEIGHT_WIDTH=2
      - unbounded
      - pass
-     - 2 s
+     - 4 s
    * - ``sk_arb_wrr_n4_w3``
      - ``sk_wrr_arb``, N=4, WEIGHT_WIDTH=3
      - unbounded
      - pass
-     - 3 s
+     - 11 s
    * - ``sk_bt_walker``
      - ``sk_bt_walker``, 16 entries
      - bounded, depth 18
      - pass
-     - 146 s
+     - 301 s
    * - ``sk_bt_walker_fence``
      - ``sk_bt_walker_fence``
      - unbounded
      - pass
-     - 4 s
+     - 11 s
    * - ``sk_comp_word_fifo_depth4_view2``
      - ``sk_comp_word_fifo``, DEPTH=4, VIEW=2
      - unbounded
      - pass
-     - 3 s
+     - 9 s
    * - ``sk_comp_word_fifo_depth8_view4``
      - ``sk_comp_word_fifo``, DEPTH=8, VIEW=4
      - unbounded
      - pass
-     - 25 s
+     - 65 s
    * - ``sk_fifo_flop_depth3``
      - ``sk_fifo``, DEPTH=3
      - unbounded
      - pass
-     - 2 s
+     - 5 s
    * - ``sk_fifo_flop_depth4``
      - ``sk_fifo``, DEPTH=4
      - unbounded
      - pass
-     - 4 s
+     - 8 s
    * - ``sk_fifo_ram_depth4``
      - ``sk_fifo_ram``, DEPTH=4
      - unbounded
      - pass
-     - 6 s
+     - 12 s
    * - ``sk_fifo_ram_depth5``
      - ``sk_fifo_ram``, DEPTH=5
      - unbounded
      - pass
-     - 12 s
+     - 25 s
    * - ``sk_kv_fetch_rob``
      - ``sk_kv_fetch_rob``, MAX_BURSTS=2
      - unbounded
-     - pass
-     - 221 s
+     - time-out, pass alone
+     - 900 s, 920 s alone
    * - ``sk_queue_table``
-     - ``sk_queue_table``, 8 jobs
+     - ``sk_queue_table``, 8 jobs, 30-cycle response
      - unbounded
      - pass
-     - 7 s
+     - 93 s
    * - ``sk_score_drain``
      - ``sk_score_drain``, 2 credits
      - unbounded
      - pass
-     - 57 s
+     - 212 s
 
-The proofs ran one at a time on an eight-core machine that other jobs shared, in 487 s
-in all. ``make formal`` runs four at a time, so the reorder buffer proof sets its run
-time. Its last full run, on four cores that mutant runs shared, passed all 15 proofs in
-442 s (7 min 23 s).
+The times are from ``make formal FORMAL_JOBS=2`` on commit ``c70ced0`` (2026-12-21),
+which passed 14 of the 15 proofs in 1,050 s. The machine was shared with other jobs at a
+load of about 30 on eight cores, and the reorder buffer proof hit the 900 s limit of
+``run_formal.py``, so that run failed. Run alone right after, on the same machine and
+commit, it passed in 920 s.
 
 Sizes and limits
 ----------------
@@ -184,15 +189,23 @@ Sizes and limits
 - The fence proof takes the package sizes (one epoch bit, 8-bit counts, two clients).
 - The reorder buffer is proved with two regions (MAX_BURSTS of 2) and bursts of at most
   three beats. The bank RAMs are cut, so their read data is free, because no proved
-  property depends on it. A run with three regions did not finish within 14 minutes and
-  is not part of ``make formal``.
-- The job table is proved at its full size of eight entries. Its proof covers the rule
-  that a job is recorded at most once and that a completion is not lost. That every job
-  reaches completion depends on the events of the other units and is left to the
-  top-level tests.
+  property depends on it. The default build has eight regions. A run with three regions
+  did not finish within 14 minutes, and a run with four regions was stopped unfinished
+  after 16 minutes, so neither is part of ``make formal``.
+- The job table is proved at its full size of eight entries. The bounded response is
+  written as a safety property with an age counter per entry. The checker also marks a
+  job whose events, record start or record end took longer than the bounds above, and
+  the property excuses a marked job. The proof assumes that no job is marked
+  (``FAIR=1``), so it shows that the counter of a job with punctual neighbours never
+  passes 29 (16 + 8 + 4 + 1) while the job holds its entry, which it therefore holds for
+  at most 30 cycles. In simulation the real neighbours are slower, so the property is
+  checked there only for jobs they served within the bounds. That the other units deliver
+  the events at all is left to the top-level tests.
 - The tile credit proof shortens the drain delay to 2 cycles, because the credits do not
   depend on it.
-- The walker translation proof is bounded, at depth 18 from reset.
+- The walker translation proof is bounded, at depth 18 from reset. Each further step
+  roughly doubles its run time (a run towards depth 24 had reached depth 17 after three
+  minutes on the loaded machine and was stopped), and it is not proved unbounded.
 
 Mutants
 -------
@@ -212,11 +225,23 @@ is committed before any run. A row leaves it only if it does not build or its li
 (``dv/mutants/pruned.csv`` keeps those), and later draws only add rows.
 
 Each mutant runs against the unit test in its row. A survivor then runs against the
-top-level selection (``test_small_build[small]`` in ``dv/tests/test_small_build.py``).
-A survivor of both needs a killing test or an equivalence proof, and at most two are
-waived with a reason. An equivalence proof cited in a row is run by every mutant run, and
+top-level selection, seeds 1 and 2 of ``test_mix`` on the small build
+(``dv/tests/test_mix.py``), which builds ``sk_top`` from the mutated copy. A row that
+cites an equivalence proof skips that step, because an equivalent mutant cannot be
+killed. A survivor of both needs a killing test or an equivalence proof, and at most two
+are waived with a reason. An equivalence proof cited in a row is run by every mutant run, and
 a proof that fails fails the run. A survivor that has neither yet carries ``known issue:``
 and its reason in its waiver column, so it is reported on every run without failing it.
+
+An equivalence proof reads the design and the mutated copy with Yosys and matches their
+nets by name (``equiv_make``), or hands both to eqy. Nets that the mutant changes are
+listed in a blacklist, and an observer module bound into the unit keeps the invariant
+that links them to the outputs as a matched net (for example the sign of a nonzero sum),
+so that ``equiv_induct`` can prove it. Submodules and RAMs that are the same on both sides
+are cut out as shared free signals. Three proofs compare an output only where its reader
+takes it, and two of them keep reads out of reset in their wrappers, as the neighbours do.
+The comment at the top of each proof states what it compares and why. Run a proof alone
+with ``python3 scripts/mutants.py run --only <id>``, which also reruns the row's test.
 
 ``make mutants`` runs in CI the rows whose recorded run times fit a budget of
 ``MUTANT_BUDGET`` seconds per job at ``MUTANT_JOBS`` jobs, quickest first, together with
@@ -226,13 +251,14 @@ unit-test survivors to the top-level selection.
 Mutant results
 --------------
 
-The table below sums up the last result of every row by unit. The rows drawn on
-2026-12-20 ran against their unit tests that day, on main from commit ``dd15f87`` (the
-draw) on, and their lines follow the moves made on main since. Of the 30 earlier rows,
-rows 1, 26 and 36 were run again that day (row 26 is killed, rows 1 and 36 survive and
-their proofs pass), and the other 27 keep the result of their earlier run. The top-level
-selection was not run for any survivor, because the small top-level build did not finish
-compiling on the shared machine within the day.
+The full run ``make mutants MUTANT_BUDGET= MUTANT_JOBS=2`` on commit ``c70ced0``
+(2026-12-21, started at 00:41 UTC) had finished 59 of the 96 rows at 01:58 UTC, when the
+table was taken from its log. Each of those rows is killed, or survives its unit test and
+has a passing proof. Row 1 is the exception. Its proof hit the 900 s limit on the loaded machine in that run, and run again alone it passed in 1,281 s. The other 37 rows keep the result of their last run
+against their unit tests, on 2026-12-20 or earlier on 2026-12-21. No row reached the
+top-level selection, because every survivor of its unit test has a proof. The table below
+sums up the last result of every row by unit. In all, 87 rows are killed, 9 are
+proved equivalent and 0 survive.
 
 .. list-table::
    :header-rows: 1
@@ -250,8 +276,8 @@ compiling on the shared machine within the day.
    * - arith
      - 8
      - 6
-     - 1
-     - 1
+     - 2
+     - 0
    * - decoder
      - 8
      - 6
@@ -259,19 +285,19 @@ compiling on the shared machine within the day.
      - 0
    * - fetch
      - 8
-     - 6
+     - 7
+     - 1
      - 0
-     - 2
    * - finalize
      - 8
-     - 7
+     - 8
      - 0
-     - 1
+     - 0
    * - qo
      - 8
-     - 5
+     - 7
+     - 1
      - 0
-     - 3
    * - queue
      - 8
      - 8
@@ -285,13 +311,13 @@ compiling on the shared machine within the day.
    * - score
      - 8
      - 7
-     - 0
      - 1
+     - 0
    * - softmax
      - 8
      - 7
-     - 0
      - 1
+     - 0
    * - value
      - 8
      - 8
@@ -304,17 +330,41 @@ compiling on the shared machine within the day.
      - 0
    * - all
      - 96
-     - 83
-     - 4
+     - 87
      - 9
+     - 0
 
-Two of the killing tests were added for this run: ``reset_outputs`` in
-``dv/units/arrays/test_arrays.py`` kills row 71, and ``done_ready_in_reset`` in
-``dv/units/finalize/test_finalize.py`` kills row 79. Row 54 is killed by the
-``l512_d256`` build of the query store test, because only that build runs contexts of
-different head dimensions.
+These killing tests were added for survivors of earlier runs:
 
-Four survivors are proved equivalent, and none is waived:
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Test case
+     - Fault it finds
+   * - 54
+     - ``l512_d256`` build of ``test_qo_store``
+     - Only that build runs contexts of different head dimensions.
+   * - 71
+     - ``reset_outputs`` in ``dv/units/arrays/test_arrays.py``
+     - A store write leaves the arrays during reset.
+   * - 79
+     - ``done_ready_in_reset`` in ``dv/units/finalize/test_finalize.py``
+     - The done handshake is ready during reset.
+   * - 96
+     - ``query_and_descriptor_reads`` in ``dv/units/fetch/test_fetch.py``
+     - Query reads see the ready of another control client.
+   * - 98
+     - ``finalize_record_contention`` in ``dv/units/finalize/test_finalize.py``
+     - Output bursts see the AW ready of the record client.
+   * - 100
+     - ``repeated_load_errors`` in ``dv/units/qo/test_qo_store.py``
+     - A second failing beat of one load reports a second error.
+   * - 109
+     - ``tracked_reads_bound`` in ``dv/units/qo/test_qo_store.py``, ``l512_d256`` build
+     - The query store requests more reads than it tracks.
+
+The proved rows and their proofs are listed below. None is waived.
 
 .. list-table::
    :header-rows: 1
@@ -334,16 +384,36 @@ Four survivors are proved equivalent, and none is waived:
    * - 67
      - ``dv/mutants/drain_pops_bound.ys``
      - The clamp writes the value ``drain_pops`` already holds.
+   * - 69
+     - ``dv/mutants/add_swap_tie.ys``
+     - Equal exponents change only the first-stage sign of an exact cancellation, and a
+       zero result takes its sign from both operands.
+   * - 80
+     - ``dv/mutants/xlat_loop_bound.ys``
+     - The extra loop pass reads one past the context arrays, which reads as zero.
+   * - 90
+     - ``dv/mutants/tile_fill_reset.ys``
+     - Opening a tile clears the flag before the arrays read it.
+   * - 94
+     - ``dv/mutants/qo_read_reset.ys``
+     - The word loaded after reset is loaded again by every read before it is taken.
+   * - 119
+     - ``dv/mutants/sbuf_read_reset.ys``
+     - The sigma loaded after reset is loaded again by every read before it is taken.
+
+Four of these proofs hold under stated conditions, which their rows in the table also
+give. Row 80 is equivalent only where an out-of-range read returns zero, as in Verilator.
+Rows 94 and 119 are compared in the cycles a read result is due, with reads held off
+during reset, and row 90 for buffers that have held a tile since reset.
 
 Known issues
 ------------
 
-- Mutants 69, 80, 90, 94, 96, 98, 100, 109 and 119 survive their unit tests and have
-  no killing test or proof yet. Their rows carry ``known issue:`` and the reason, and the
-  owners of the units were told which cases the tests miss.
-- The top-level selection did not run for any survivor (see above).
-- The reorder buffer is proved only with two regions.
+- The reorder buffer is proved only with two regions, not the eight of the default build.
+- On a heavily loaded machine the reorder buffer proof and the proof of mutant row 1 run
+  past their 900 s limits, so ``make formal`` and ``make mutants`` fail there.
 - The walker translation proof is bounded at depth 18 and has no simulation twin, because
   its check needs the versions of the block table that the harness models.
-- The job table proof does not show that every job completes, only that it completes at
-  most once and that a completion is not lost.
+- The bounded response of the job table holds for the stated bounds on its neighbours.
+  That the other units deliver the events of every job is shown only by the top-level
+  tests.

@@ -140,7 +140,7 @@ RAMs over 4,096 bits are tiled from the ASAP7 fakeram and fakeregfile macros. Ea
 
 `make layout` (`sk_regs`, RTL and settings of d96477c, 2 threads) completed global routing with 1,064.2 ps setup and 86.8 ps hold slack at WC, 1,676.6 ps and 23.4 ps at BC, 3,597 um2 of cells at 44.7% utilization and 5.12 mW. Detailed routing had not finished at 01:53 UTC, so it has no DRC count.
 
-`make formal` proves 15 properties (FIFOs, arbiters, walker fence, reorder-buffer regions, job table, tile credits, and the RTL walker's translation property), listed with their depths in `doc/formal.rst`. `make mutants` over the whole table on 53f7b59 (2026-12-20): 96 mutants, 83 killed, 4 shown equivalent by proof, 9 survivors. `make model` explores 3.8 million states of the fence message model in 113 s and 2.7 million states of the walker pipeline model in 46 s.
+`make formal` runs 15 proofs (FIFOs, arbiters, walker fence, reorder-buffer regions, job table with a response bound of 30 cycles, tile credits, and the RTL walker's translation property), listed with their sizes, depths and times in `doc/formal.rst`. On c70ced0 (2026-12-21), `make formal FORMAL_JOBS=2` passed 14 of 15 proofs in 1,050 s on a machine loaded to about 30 on 8 cores. The reorder-buffer proof hit its 900 s limit there and passed alone in 920 s. The full run `make mutants MUTANT_BUDGET= MUTANT_JOBS=2` on c70ced0 (2026-12-21) had finished 59 of the 96 rows at 01:58 UTC, each killed or proved equivalent (the proof of row 1 passed when run again alone), and with the other rows at their last result the table holds 87 killed, 9 shown equivalent by proof and no survivors. `make model` explores 3.8 million states of the fence message model in 113 s and 2.7 million states of the walker pipeline model in 46 s.
 
 ### Coverage
 
@@ -202,8 +202,9 @@ These bins were not hit. The model of this run still gave the read IDs, the writ
 - Synthesis is incomplete. `sk_top` has no row at any size: the smallest build was still in technology mapping after 140 minutes on the shared machine. `sk_qo_store`, `sk_score_array` and `sk_value_array` have no row of the current RTL, so the 360 MHz clock is not yet shown for the whole block.
 - Layout: `sk_regs` reached global routing with every slack positive, but its detailed routing did not finish, so it has no DRC count and is not signed off. No other unit and no build of `sk_top` has been laid out, because every other unit with a synthesis row is past 40,000 cells (`doc/synthesis.rst`, What was not laid out).
 - Coverage has been measured on 16 of the 61 small cases only, with no default-build case (see Coverage). No directed test was added for the bins that were not hit.
-- Nine mutants (rows 69, 80, 90, 94, 96, 98, 100, 109 and 119) survive their unit tests with no killing test or equivalence proof, and the top-level selection has not been run for survivors. Row 90 looks equivalent (its reset value is never read) but has no proof.
-- Formal limits: the RTL walker's translation property is bounded at depth 18, the reorder buffer is proved at MAX_BURSTS=2 only, and the job-table proof shows at most one completion per job and no lost completion, but not that every job completes.
+- Four mutant equivalence proofs hold under stated conditions: row 80 where an out-of-range read returns zero as in Verilator, rows 94 and 119 in the cycles a read result is due with reads held off in reset, and row 90 for buffers that have held a tile since reset. No row has reached the top-level selection, because every survivor of its unit test has a proof.
+- Formal limits: the RTL walker's translation property is bounded at depth 18 and has no simulation twin, the reorder buffer is proved at MAX_BURSTS=2 only (a run at 4 was stopped unfinished after 16 minutes), and the job table's response bound assumes that its neighbours answer within 16, 8 and 4 cycles.
+- On a heavily loaded machine the reorder-buffer proof and the proof of mutant row 1 run past their 900 s limits, so `make formal` and `make mutants` fail there.
 - The simulation sweep has run only the LANES=64 point and the smallest build (both bit-identical to the default build and the model); the other nine points have not been simulated. `make sweep` takes about two hours on 8 cores.
 - `make regress SEEDS=8` at the CI length passed 14 of 16 seeds on 2fea556. Seed 3 on the smallest build failed on a testbench fault, fixed in 8ab4399. Seed 6 on the smallest build (and likely seed 7 on the default build with the testbench of 93bf249) stopped on the cycle watchdog because a ring's STATUS.ABORTING stayed 1 after every job of its abort had completed. This looks like a design fault and is open. See `doc/verification.rst`.
 - The random mix still has limits. Block-table read errors come only from one sequence whose second table line always fails, never from a line read again after an invalidation. The abort check reruns a batch of decodes within the same run, not the whole seed. Records written just before the mid-traffic reset but not yet read are counted as lost and not checked. The record's cycles field is checked only for zero and against an upper bound.
