@@ -254,11 +254,12 @@ Mutant results
 The full run ``make mutants MUTANT_BUDGET= MUTANT_JOBS=2`` on commit ``c70ced0``
 (2026-12-21, started at 00:41 UTC) had finished 59 of the 96 rows at 01:58 UTC, when the
 table was taken from its log. Each of those rows is killed, or survives its unit test and
-has a passing proof. Row 1 is the exception. Its proof hit the 900 s limit on the loaded machine in that run, and run again alone it passed in 1,281 s. The other 37 rows keep the result of their last run
-against their unit tests, on 2026-12-20 or earlier on 2026-12-21. No row reached the
-top-level selection, because every survivor of its unit test has a proof. The table below
-sums up the last result of every row by unit. In all, 87 rows are killed, 9 are
-proved equivalent and 0 survive.
+has a passing proof, except row 1, whose proof hit the 900 s limit on the loaded machine
+in that run and passed when run again alone in 1,281 s. The other 37 rows keep the result
+of their last run against their unit tests, on 2026-12-20 or earlier on 2026-12-21. No row
+reached the top-level selection, because every survivor of its unit test has a proof. The
+table below sums up the last result of every row by unit. In all, 87 rows are killed, 9
+are proved equivalent and none survives.
 
 .. list-table::
    :header-rows: 1
