@@ -3,11 +3,12 @@
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from sk_tb import host as regs
 from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
 from sk_tb.bench import Bench
-from sk_tb.env import TopEnv
+from sk_tb.env import CLOCK_PERIOD_PS, TopEnv
 from sk_tb.host import SlotConfig, frame_shift_for
 from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
@@ -168,6 +169,73 @@ async def doorbell_in_first_cycle_after_reset(dut):
         await bench.wait()
         bench.check(memory=False)
         bench.log.info("first-cycle %s after reset: job completed and matched", access)
+    await env.finish()
+
+
+async def reset_released_on_edge(env, cycles=16):
+    """Hold rst_n low, then raise it in the same time step as a rising clock edge.
+
+    The write lands before the simulator evaluates that edge, so every flop leaves reset
+    on it, one cycle earlier than with a release after the edge.
+    """
+    await RisingEdge(env.dut.clk)
+    env.dut.rst_n.value = 0
+    env.apb.abort()
+    env.resets += 1
+    await env.cycles(cycles)
+    await FallingEdge(env.dut.clk)
+    await Timer(CLOCK_PERIOD_PS // 2, unit="ps")
+    env.dut.rst_n.value = 1
+    await ReadOnly()
+    assert int(env.dut.clk.value) == 1, "rst_n was not released on a rising clock edge"
+    env.log.info("reset %d released on the clock edge at cycle %d", env.resets, env.cycle)
+    await RisingEdge(env.dut.clk)
+
+
+async def small_job(env, name, sequence_id, rng):
+    """One decode job on ring 0 of a freshly set up bench, checked against the model."""
+    bench = Bench(env, name=name, frame_shift=FRAME_SHIFT, **SECOND_REGION)
+    await bench.setup()
+    config = SlotConfig(head_dim=head_dim_for_build(64), group=4, page=16)
+    await bench.program_slot(0, config)
+    seq = bench.host.new_sequence(sequence_id, config)
+    bench.host.fill_random(seq, 40, rng)
+    await bench.submit(0, bench.attention(seq, 0, rng), label=f"{name} decode")
+    await bench.wait()
+    bench.check(memory=False)
+
+
+@cocotb.test()
+async def reset_release_on_clock_edge(dut):
+    env = await TopEnv(dut).start()
+    rng = np.random.default_rng(57)
+
+    # Release an idle block on the edge
+    await reset_released_on_edge(env)
+    await env.cycles(8)
+    await small_job(env, "after_idle_release", 11, rng)
+
+    # Release on the edge with read bursts open on both ports, from fresh slot generations
+    await env.reset(16)
+    bench = Bench(env, frame_shift=FRAME_SHIFT, **FIRST_REGION)
+    await bench.setup()
+    await mixed_traffic(bench, rng, 580, decode_tokens=200)
+    deadline = env.cycle + 50_000
+    while not all(port.outstanding for port in (env.mem.r0, env.mem.r1)) or not env.mem.w.log:
+        assert env.cycle < deadline, "traffic never reached both read ports and the write port"
+        await env.cycles(32)
+    await env.cycles(300)
+    bench.log.info("reset at cycle %d with %s bursts open", env.cycle, [port.outstanding for port in env.mem.ports])
+    reset_cycle = env.cycle
+    await reset_released_on_edge(env)
+
+    # Check the rings restarted empty and a new job still matches the model
+    for queue in range(4):
+        assert await env.apb.read(regs.ring_register(queue, regs.RING_TAIL)) == 0
+    assert await env.apb.read(regs.REG_CTRL) == 0
+    await small_job(env, "after_busy_release", 12, rng)
+    late = [txn for txn in env.mem.w.log if txn.issue_cycle > reset_cycle and txn.addr < SECOND_REGION["buffer_base"]]
+    assert not late, f"{len(late)} writes into the old buffers after the reset, first {late[0]}"
     await env.finish()
 
 

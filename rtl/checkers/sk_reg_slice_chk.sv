@@ -28,7 +28,11 @@ module sk_reg_slice_chk (
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !reset_seen);
+  // Disable on the sampled reset as well. When rst_n rises in the same time step as a clock
+  // edge, disable iff already sees it high while in_ready is still sampled low from reset.
+  default disable iff (!rst_n || !$sampled(
+      rst_n
+  ) || !reset_seen);
 
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;

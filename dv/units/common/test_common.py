@@ -131,6 +131,28 @@ async def reset_under_traffic(bench, model, depth, ram_fifo, has_count=True):
     await drain(bench, model)
 
 
+async def reset_released_on_edge(bench, model, depth, ram_fifo, has_count=True):
+    """Reset in mid-traffic and raise rst_n in the same time step as a rising edge."""
+    dut = bench.dut
+    await stream_traffic(bench, model, depth, 30, 0.9, 0.2, ram_fifo, has_count)
+    dut.rst_n.value = 0
+    dut.in_valid.value = 0
+    for _ in range(3):
+        await bench.step()
+
+    # Release on the edge itself, so that the cell leaves reset on that edge
+    await Timer(5, unit="ns")
+    dut.rst_n.value = 1
+    model.clear()
+    await ReadOnly()
+    assert value(dut.clk) == 1, "rst_n not raised on a rising edge"
+    await FallingEdge(dut.clk)
+    assert value(dut.out_valid) == 0, "output survived reset"
+    assert value(dut.in_ready) == 1, "input refused in the first cycle after reset"
+    await stream_traffic(bench, model, depth, 200, 0.7, 0.6, ram_fifo, has_count)
+    await drain(bench, model)
+
+
 async def fifo_test(dut, ram_fifo):
     depth = int(os.environ["SK_DEPTH"])
     bench = Bench(dut, {"rst_n": 0, "in_valid": 0, "in_data": 0, "out_ready": 0})
@@ -159,6 +181,8 @@ async def fifo_test(dut, ram_fifo):
     # Reset in mid-traffic
     dut._log.info("reset under traffic")
     await reset_under_traffic(bench, model, depth, ram_fifo)
+    dut._log.info("reset released on a clock edge")
+    await reset_released_on_edge(bench, model, depth, ram_fifo)
 
 
 @cocotb.test()
@@ -184,6 +208,8 @@ async def reg_slice(dut):
     assert sent >= 98, f"only {sent} transfers in 100 cycles"
     dut._log.info("reset under traffic")
     await reset_under_traffic(bench, model, 2, False, has_count=False)
+    dut._log.info("reset released on a clock edge")
+    await reset_released_on_edge(bench, model, 2, False, has_count=False)
 
 
 # Test arbiters

@@ -47,7 +47,7 @@ Every unit of the architecture is built and integrated in `sk_top`. Each feature
 | Append of up to 16 new K/V rows per job, seen by the job and by every later job on the sequence | `test_append.py`, `test_ordering.py` |
 | Page copy and compress (with raw fallback) for copy-on-write and live migration | `test_copy.py`, `test_formats.py` (`compress_command`), `test_migration.py` |
 | Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | every attention test; `test_targets.py` (`accuracy_against_fp64`) |
-| Reset in mid-traffic and access in the first cycle after reset | `test_memory.py` (`reset_in_mid_traffic`, `doorbell_in_first_cycle_after_reset`), `test_registers.py` (`access_in_first_cycle_after_reset`) |
+| Reset in mid-traffic, reset released on a clock edge and access in the first cycle after reset | `test_memory.py` (`reset_in_mid_traffic`, `reset_release_on_clock_edge`, `doorbell_in_first_cycle_after_reset`), `test_registers.py` (`access_in_first_cycle_after_reset`) |
 | Build parameters LANES (64 to 512), MAX_HEAD_DIM, MAX_BURSTS and BTC_ENTRIES with bit-identical results | `test_sweep.py` (`make sweep`) |
 
 ## Build and test
