@@ -479,6 +479,8 @@ Copy and compress
 
 The copy engine takes one command at a time. It reads the K plane and then the V plane of the source frame on ``copy_rd`` into a 128-beat buffer, with space reserved before each read, and moves one plane at a time to the writer. The writer buffers 64 beats and issues bursts of up to 32 beats that stop at 4 KiB, with four open. A copy moves k_lines and v_lines lines. A compress reads the raw planes (``2PD/64`` lines each) through the encoder and writes the compressed streams. When either stream turns out longer than its raw plane, the writer drops the excess, the engine waits for all write responses of the pass and then runs a plain copy of the raw planes, reporting BF16. ``EV_COPY_DONE`` carries the status, the result format and the line counts.
 
+The copy read data goes from the output register of the fetch side channel straight into the write port of the copy buffer macros, and before placement this path misses hold at the fast corner against the 50 ps hold time of the macro until the hold repair of layout adds delay cells.
+
 The encoder has 32 ``sk_compress_lane`` lanes, one per element lane, each with a 10-word queue. The lanes code one 32-element step per input beat, with the Rice parameter compared a cycle after the sums it uses. The encoder and decoder lanes share ``sk_rice_sums`` for that compare and for the running-sum update. A scheduler replays the decoder's word demand with the worst-case request rule and takes the words of 16 lanes per cycle in lane order. One step therefore costs two cycles. ``sk_compress_pack`` packs the words into beats through a 6-beat output FIFO that can take two beats in one cycle.
 
 Kill, abort and errors
