@@ -218,7 +218,7 @@ Layout memory grows with the cell count, about 18 GB for 60,000 cells. Watch the
 Layout results
 ~~~~~~~~~~~~~~
 
-``make layout`` was run on ``sk_regs`` at its default parameters, on the RTL and flow settings of d96477c with ``NUM_CORES=2``, starting from the netlist of its synthesis run through ``LAYOUT_NETLIST``. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 17 minutes of wall-clock time, and global routing took 40 minutes, most of it in pin access, with a peak of 0.95 GB. Detailed routing started at 01:05 UTC. At 01:53 UTC its first pass was 80% through after 25 minutes of routing, with 3758 violations open and 7.1 GB of memory in use, and the repair passes were still to come. The table therefore gives the figures that ``syn/layout_report.py --stage grt`` printed after global routing. That command fails, as it must, because an unrouted layout has no DRC count and is not signed off.
+``make layout`` was run on ``sk_regs`` at its default parameters, on the RTL and flow settings of d96477c with ``NUM_CORES=2``, starting from the netlist of its synthesis run through ``LAYOUT_NETLIST``. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 17 minutes of wall-clock time, and global routing took 40 minutes, most of it in pin access, with a peak of 0.95 GB. Detailed routing started at 01:05 UTC. Its first pass ended at 02:00 UTC after 34 minutes of routing with 6889 violations and a peak of 7.5 GB, and the repair passes had only started. The table therefore gives the figures that ``syn/layout_report.py --stage grt`` printed after global routing. That command fails, as it must, because an unrouted layout has no DRC count and is not signed off.
 
 The second column is the one earlier layout, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on the RTL of 8ecc076 (before the arithmetic cells were reworked), which checked the flow and the report script. Its detailed routing took 2 hours 15 minutes at about a fifth of a core, with a peak of 3.5 GB, and went from 600 violations to none. It used the same utilization and placement density as ``sk_regs``, so its slow routing did not come from a tighter floorplan.
 
