@@ -177,7 +177,7 @@ The RAM inventory in the microarchitecture document lists every instance of both
 Top-level size
 --------------
 
-``make synth`` synthesizes ``sk_top`` at the smallest build (``LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16``) unless you set ``SYNTH_TOP_PARAMS``. Time rules out a larger build, and memory is not known to. The unit runs at the default parameters already add up to 1,301,206 cells without ``sk_qo_store`` and the two arrays (``sk_append_copy`` 292,505, two page decoders of 210,280 cells each, ``sk_finalize`` 203,987, ``sk_softmax`` 133,797, ``sk_kv_fetch`` 115,722, ``sk_bt_walker`` 66,251, ``sk_queue_mgr`` 45,684 and ``sk_regs`` 22,700). These runs used 2.6 to 17 s of CPU time per 1000 cells, which puts the default build at one to six hours on a free core before the arrays are counted. The 292,505-cell ``sk_append_copy`` peaked at 1.2 GB and the smallest top held 3.3 GB before technology mapping, so a 24 GB machine has room for a larger build, but no run has shown it. ``LANES=128`` shrinks the arrays, the softmax, ``sk_finalize`` and ``sk_qo_store``, but the page decoders, ``sk_kv_fetch``, ``sk_bt_walker``, ``sk_queue_mgr`` and ``sk_regs`` keep their default size, which is already 670,917 cells. On a shared machine a synthesis run gets a fraction of a core, so ``make synth`` stays at the smallest build, the only one with a chance to finish within a working day there.
+``make synth`` synthesizes ``sk_top`` at the smallest build (``LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16``) unless you set ``SYNTH_TOP_PARAMS``. Time rules out a larger build, and memory is not known to. The unit runs at the default parameters already add up to 1,408,406 cells without the two arrays (``sk_append_copy`` 292,505, two page decoders of 210,280 cells each, ``sk_finalize`` 203,987, ``sk_softmax`` 133,797, ``sk_kv_fetch`` 115,722, ``sk_qo_store`` 107,200, ``sk_bt_walker`` 66,251, ``sk_queue_mgr`` 45,684 and ``sk_regs`` 22,700). These runs used 2.6 to 17 s of CPU time per 1000 cells, which puts the default build at one to seven hours on a free core before the arrays are counted. The 292,505-cell ``sk_append_copy`` peaked at 1.2 GB and the smallest top held 3.3 GB before technology mapping, so a 24 GB machine has room for a larger build, but no run has shown it. ``LANES=128`` shrinks the arrays, the softmax, ``sk_finalize`` and ``sk_qo_store``, but the page decoders, ``sk_kv_fetch``, ``sk_bt_walker``, ``sk_queue_mgr`` and ``sk_regs`` keep their default size, which is already 670,917 cells. On a shared machine a synthesis run gets a fraction of a core, so ``make synth`` stays at the smallest build, the only one with a chance to finish within a working day there.
 
 The table has no ``sk_top`` row. A synthesis of the smallest build on the RTL of 1570486 (the same RTL as d96477c) started at 23:33 UTC. At 01:53 UTC, after 140 minutes of wall-clock time, Yosys had finished the generic optimization and ABC was mapping the kept modules one at a time. It had reached the lanes of the compressed decoder in the K-plane page decoder, and Yosys held 3.3 GB.
 
@@ -278,12 +278,14 @@ What was not laid out
      - 133,797
    * - ``sk_kv_fetch``
      - 115,722
+   * - ``sk_qo_store``
+     - 107,200
    * - ``sk_bt_walker``
      - 66,251
    * - ``sk_queue_mgr``
      - 45,684
 
-``sk_qo_store`` and the two arrays have no finished synthesis of the current RTL, so their size is not known here, and none of them was laid out. Of the arithmetic cells only ``sk_fp32_add_tree`` (30,323 cells) is larger than ``sk_regs``. It is a cell of the arrays and was not laid out for lack of time.
+The two arrays have no finished synthesis of the current RTL, so their size is not known here, and neither was laid out. Of the arithmetic cells only ``sk_fp32_add_tree`` (30,323 cells) is larger than ``sk_regs``. It is a cell of the arrays and was not laid out for lack of time.
 
 Results
 -------
@@ -816,18 +818,19 @@ The first table gives every synthesis run of the current RTL at the default para
      - ``xlat_epoch``
      - ``u_kv_fetch.g_plane[0].u_rob.u_items.storage[4][47]$_DFFE_PP_/D``
 
-The ``sk_softmax`` row is of 948e3cd, see Known issues. ``sk_qo_store``, ``sk_score_array``, ``sk_value_array`` and ``sk_top`` have no row.
+The ``sk_softmax`` row is of 948e3cd, see Known issues. ``sk_score_array``, ``sk_value_array`` and ``sk_top`` have no row.
 
 
 Failing paths
 -------------
 
-Every run meets setup at WC. Two runs miss hold at BC before placement, both on paths into the write data of a fakeregfile macro with no cell in between:
+Every run meets setup at WC. Three runs miss hold at BC before placement, all on paths into the write data of a macro with no cell in between:
 
 * ``sk_append_copy`` at d96477c, -22.3 ps from the input ``copy_rd_rsp_data`` to ``wdata_in`` of the 128 x 64 macros in ``u_append_copy.u_copy.u_read.u_data``. In ``sk_top`` this port is driven by an output register of ``sk_kv_fetch``.
+* ``sk_qo_store`` at d96477c, -4.9 ps from the input ``q_rd_rsp_data`` to ``wd_in`` of the fakeram7 256 x 256 macros in ``u_qo_store.u_q``.
 * ``sk_kv_fetch`` at d96477c, -1.4 ps from ``u_kv_fetch.u_port0.r_error`` to ``wdata_in`` of a 128 x 64 macro in ``u_control.u_buffer``. ``u_port1.r_error`` into ``u_copy.u_buffer`` has the same slack, and ``u_port0.r_last`` misses by 1.1 ps.
 
-The fakeregfile model has a hold time of 50 ps. A flop that drives a macro pin directly arrives after about 49 ps at the fast corner with an ideal clock, and an input port after 28 ps with its 20 ps minimum input delay. The layout flow's hold repair buffers such nets, so the RTL is left as it is.
+The fakeram7 and fakeregfile models have a hold time of 50 ps. A flop that drives a macro pin directly arrives after about 49 ps at the fast corner with an ideal clock, and an input port after 28 to 45 ps with its 20 ps minimum input delay. The layout flow's hold repair buffers such nets, so the RTL is left as it is.
 
 Failing checks
 --------------
@@ -838,6 +841,6 @@ Known issues
 ------------
 
 * ``sk_top`` has no synthesis row and no layout at any size. The smallest build was still in technology mapping after 140 minutes on the shared machine, see Top-level size.
-* ``sk_qo_store``, ``sk_score_array`` and ``sk_value_array`` have no synthesis row of the current RTL. The ``sk_softmax`` row is of 948e3cd, which registers the score-bank read address and is not yet on main. The last run of the softmax as it is on main was on 9bfe059, before the RAM shape rule and a small change in ``sk_softmax_arrive``, and it missed setup by 22.3 ps.
+* ``sk_score_array`` and ``sk_value_array`` have no synthesis row of the current RTL. The ``sk_softmax`` row is of 948e3cd, which registers the score-bank read address and is not yet on main. The last run of the softmax as it is on main was on 9bfe059, before the RAM shape rule and a small change in ``sk_softmax_arrive``, and it missed setup by 22.3 ps.
 * The layout of ``sk_regs`` has no detailed routing result, so it has no DRC count and is not signed off. No other unit has a layout of the current RTL, see What was not laid out.
-* ``sk_kv_fetch`` and ``sk_append_copy`` miss hold at BC before placement on paths into macro write data, see Failing paths. Only a layout of these units can show that hold repair closes them.
+* ``sk_kv_fetch``, ``sk_append_copy`` and ``sk_qo_store`` miss hold at BC before placement on paths into macro write data, see Failing paths. Only a layout of these units can show that hold repair closes them.
