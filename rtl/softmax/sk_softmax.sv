@@ -207,11 +207,17 @@ module sk_softmax
   end
 
   // Release a tile buffer after its last read
+  // The release trails the last issue by two cycles, because the score banks
+  // register their read address before the read.
+  logic last_issue;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      last_issue <= 1'b0;
       score.tile_release <= 1'b0;
     end else begin
-      score.tile_release <= active && chunk_issue && last_chunk && last_lane && cur_last_group;
+      last_issue <= active && chunk_issue && last_chunk && last_lane && cur_last_group;
+      score.tile_release <= last_issue;
     end
   end
 

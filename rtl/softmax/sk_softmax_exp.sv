@@ -22,7 +22,7 @@ module sk_softmax_exp
     input  fp32_t                       issue_m_new,
     input  fp32_t                       issue_m_old,
     input  logic                        issue_contributed,
-    // Sigma of the chunk, two cycles after the issue
+    // Sigma of the chunk, three cycles after the issue
     input  logic  [ExpLanes*FP32_W-1:0] sigma,
     // P of the chunk and the row's alpha
     output logic                        out_valid,
@@ -37,7 +37,7 @@ module sk_softmax_exp
     output fp32_t                       out_alpha
 );
 
-  localparam int SigmaLatency = 2;
+  localparam int SigmaLatency = 3;
   localparam int IssueLatency = 1;
   localparam int AddLatency = 2;
   localparam int Exp2Latency = 6;

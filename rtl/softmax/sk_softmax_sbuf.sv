@@ -24,7 +24,7 @@ module sk_softmax_sbuf
     input  logic [     GroupWidth-1:0] read_group,
     input  logic [      LaneWidth-1:0] read_lane,
     input  logic [     ChunkWidth-1:0] read_chunk,
-    // Sigma per exp lane, two cycles after the read
+    // Sigma per exp lane, three cycles after the read
     output logic [ExpLanes*FP32_W-1:0] read_data
 );
 
@@ -38,7 +38,9 @@ module sk_softmax_sbuf
 
   logic [RotateWidth-1:0] write_rotate;
   logic [RotateWidth-1:0] read_rotate;
+  logic [RotateWidth-1:0] bank_rotate;
   logic [RotateWidth-1:0] data_rotate;
+  logic bank_valid;
   logic data_valid;
   logic [FP32_W-1:0] bank_data[ROWS_PAR];
 
@@ -50,12 +52,30 @@ module sk_softmax_sbuf
     logic [ RotateWidth-1:0] read_offset;
     logic                    read_here;
     logic [TILE_TOKEN_W-1:0] read_token;
+    logic                    bank_read;
+    logic [AddressWidth-1:0] bank_address;
 
     assign write_lane = (RotateWidth'(bank) - write_rotate) & RotateMask;
     assign read_offset = (RotateWidth'(bank) - read_rotate) & RotateMask;
     assign read_here = read_valid && 32'(read_offset) < ExpLanes;
     assign read_token = TILE_TOKEN_W'(read_chunk * ExpLanes) +
         TILE_TOKEN_W'(read_offset[ExpWidth-1:0] & ExpWidth'(ExpLanes - 1));
+
+    // Register the read address per bank
+    // The issue select is late and would otherwise fan out to the address
+    // pins of every bank in the same cycle. The address loads in every cycle
+    // because the enable is decided just as late.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        bank_read <= 1'b0;
+      end else begin
+        bank_read <= read_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      bank_address <= AddressWidth'({read_buffer, read_group, read_token});
+    end
 
     sk_ram_1r1w #(
         .DEPTH(Depth),
@@ -65,10 +85,23 @@ module sk_softmax_sbuf
         .write_enable (write_valid),
         .write_address(AddressWidth'({write_buffer, write_group, write_token})),
         .write_data   (write_data[32'(write_lane)*FP32_W+:FP32_W]),
-        .read_enable  (read_here),
-        .read_address (AddressWidth'({read_buffer, read_group, read_token})),
+        .read_enable  (bank_read),
+        .read_address (bank_address),
         .read_data    (bank_data[bank])
     );
+  end
+
+  // Follow the read with its rotation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_valid <= 1'b0;
+    end else begin
+      bank_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_rotate <= read_rotate;
   end
 
   // Undo the rotation
@@ -76,13 +109,13 @@ module sk_softmax_sbuf
     if (!rst_n) begin
       data_valid <= 1'b0;
     end else begin
-      data_valid <= read_valid;
+      data_valid <= bank_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid) begin
-      data_rotate <= read_rotate;
+    if (bank_valid) begin
+      data_rotate <= bank_rotate;
     end
   end
 
