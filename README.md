@@ -128,7 +128,7 @@ In every accuracy case the engine's worst rows are those of the FP64 result roun
 | `sk_queue_mgr` | 45,684 | none | 882.6 ps | 13.7 ps |
 | `sk_finalize` | 203,987 | 8 fakeregfile 128x64 | 551.7 ps | 19.5 ps |
 | `sk_bt_walker` | 66,251 | 8 fakeregfile 64x64 | 1,020.0 ps | 7.5 ps |
-| `sk_softmax` (948e3cd, see Known issues) | 133,797 | 16 fakeregfile 128x64 | 620.3 ps | 7.3 ps |
+| `sk_softmax` (4d315f1) | 133,797 | 16 fakeregfile 128x64 | 620.3 ps | 7.3 ps |
 | `sk_comp_decoder` | 165,621 | none | 1,357.1 ps | 26.9 ps |
 | `sk_page_decoder` | 210,280 | none | 1,047.4 ps | 13.7 ps |
 | `sk_append_copy` | 292,505 | 32 fakeram7 128x64, 8 fakeregfile 128x64, 8 fakeregfile 64x64 | 451.3 ps | -22.3 ps |
@@ -199,7 +199,6 @@ These bins were not hit. The model of this run still gave the read IDs, the writ
 ## Known issues
 
 - The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the rounded FP64 result. `test_targets[default-accuracy_against_fp64]` is the one entry of `dv/known_issues.txt`.
-- `sk_softmax` at LANES=512 misses setup by 22.3 ps before placement (one attempt). The path runs from `active` through the issue group select to the 64 score-bank read-address pins, an unbuffered net. Registering the bank read address would fix it at one cycle more of sigma latency. That change (948e3cd, +620.3 ps) is not yet on main.
 - Synthesis is incomplete. `sk_top` has no row at any size: the smallest build was still in technology mapping after 140 minutes on the shared machine. `sk_score_array` and `sk_value_array` have no row of the current RTL, so the 360 MHz clock is not yet shown for the whole block.
 - Layout: `sk_regs` reached global routing with every slack positive, but its detailed routing did not finish, so it has no DRC count and is not signed off. No other unit and no build of `sk_top` has been laid out, because every other unit with a synthesis row is past 40,000 cells (`doc/synthesis.rst`, What was not laid out).
 - Coverage has been measured on 16 of the 61 small cases only, with no default-build case (see Coverage). No directed test was added for the bins that were not hit.
