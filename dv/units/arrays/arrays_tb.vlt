@@ -12,3 +12,7 @@ lint_off -rule PROCASSINIT -file "*rtl/checkers/*"
 
 // The completion record field "queue" is fixed by the shared package
 lint_off -rule SYMRSVDWORD -file "*/sk_pkg.sv" -match "*queue*"
+
+// The runner leaves out --public-flat-rw, so the ports and the one internal signal that the tests read are made public here
+public_flat_rw -module "sk_arrays_tb" -var "*"
+public_flat_rd -module "sk_softmax_arrive" -var "groups_ready"

@@ -31,6 +31,7 @@ SIGN = np.uint32(0x80000000)
 
 # Keep C++ compiles to two jobs because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+OPT_FAST = os.environ.get("SK_OPT_FAST", "-O1")
 
 
 def log(message):
@@ -824,20 +825,44 @@ def test_exp2_model():
     log(f"exp2 model: integers exact, worst relative error 2^{np.log2(error):.2f} on the grid")
 
 
+class PortsOnlyVerilator(cocotb_tools.runner.Verilator):
+    """cocotb's Verilator runner without --public-flat-rw.
+
+    Every public signal is kept in the model as written, which made the 512-lane build run
+    far slower. arrays_tb.vlt makes public the ports and the one internal signal that the
+    tests read.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
+
+
 @pytest.fixture(scope="module", params=list(BUILDS))
 def build(request):
     name = request.param
     build_dir = build_root() / name
-    log(f"building {TOPLEVEL} {name} in {build_dir}")
-    runner = cocotb_tools.runner.get_runner("verilator")
-    runner.build(
-        sources=collect_sources(),
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        parameters=BUILDS[name],
-        build_args=["--assert", "-Wall", str(HERE / "arrays_tb.vlt")],
-        timescale=("1ns", "1ps"),
-    )
+    log(f"building {TOPLEVEL} {name} in {build_dir} (OPT_FAST={OPT_FAST})")
+    runner = PortsOnlyVerilator()
+
+    # Pass OPT_FAST on the make command line, because Vtop.mk sets it after the environment
+    make_flags = os.environ.get("MAKEFLAGS")
+    os.environ["MAKEFLAGS"] = f"{make_flags or ''} OPT_FAST={OPT_FAST}".strip()
+    try:
+        runner.build(
+            sources=collect_sources(),
+            hdl_toplevel=TOPLEVEL,
+            build_dir=build_dir,
+            parameters=BUILDS[name],
+            build_args=["--assert", "-Wall", str(HERE / "arrays_tb.vlt")],
+            timescale=("1ns", "1ps"),
+        )
+    finally:
+        if make_flags is None:
+            os.environ.pop("MAKEFLAGS", None)
+        else:
+            os.environ["MAKEFLAGS"] = make_flags
     return runner, build_dir, name
 
 
