@@ -390,9 +390,9 @@ The arrival stage writes each score beat into the score buffer half that ``tile_
 
 The preparation stage starts a group once its maxima are written and the previous prepared group has been taken. In two stages it reads the tile maximum and forms ``m_new = max(m, tile max)`` against its own copy of the running maximum and contribution flags for the 64 rows, which it clears at each job end. The row stage writes m back to the store, where finalize reads it.
 
-The issue stage takes one prepared group and sends one chunk of ``ROWS_PAR/2`` scores of one row per cycle (one score at ``LANES`` = 64), and a group takes 32 cycles (16 at ``LANES`` = 64). A row issues only with a P queue entry reserved for it, because the exponent pipelines cannot stall. The score banks register their read address, so the scores of a chunk arrive three cycles after its issue. The exponent pipelines register the issue once, with the chunk record loaded in every cycle, and then align it with that read. Each exp lane computes ``sigma - m_new``, ``sk_exp2`` and ``sk_bf16_round`` with a P16 result, and a masked score gives +0. The extra lane computes ``alpha = exp2(m_old - m_new)`` at the row's first chunk, forced to +0 before the row's first contribution. The softmax releases the score buffer half with a ``tile_release`` pulse two cycles after the last chunk of the tile's last group issues, when that chunk's bank read is done.
+The issue stage takes one prepared group and sends one chunk of ``ROWS_PAR/2`` scores of one row per cycle (one score at ``LANES`` = 64), and a group takes 32 cycles (16 at ``LANES`` = 64). A row issues only with a P queue entry reserved for it, because the exponent pipelines cannot stall. At ``LANES`` = 512 a row keeps its entry for 17 cycles, from its first chunk until the pop is counted, so the queue has five entries to let a row issue every four cycles. The score banks register their read address, so the scores of a chunk arrive three cycles after its issue. The exponent pipelines register the issue once, with the chunk record loaded in every cycle, and then align it with that read. Each exp lane computes ``sigma - m_new``, ``sk_exp2`` and ``sk_bf16_round`` with a P16 result, and a masked score gives +0. The extra lane computes ``alpha = exp2(m_old - m_new)`` at the row's first chunk, forced to +0 before the row's first contribution. The softmax releases the score buffer half with a ``tile_release`` pulse two cycles after the last chunk of the tile's last group issues, when that chunk's bank read is done.
 
-The row stage collects the chunks of a row, sends the row into the 4-entry P queue with alpha and ``o_zero`` (no contribution before this tile), and sums the 16 P values with ``sk_fp32_add_tree``. It then reads l, computes ``alpha * l`` and adds the sum, taking the old l as +0 at the first contribution, and writes m and l back. A row whose ``m_new`` is still minus infinity leaves m and l untouched. P values are held in the queue as 23 bits, because a P16 value is never negative and has eight zero fraction bits.
+The row stage collects the chunks of a row, sends the row into the P queue with alpha and ``o_zero`` (no contribution before this tile), and sums the 16 P values with ``sk_fp32_add_tree``. It then reads l, computes ``alpha * l`` and adds the sum, taking the old l as +0 at the first contribution, and writes m and l back. A row whose ``m_new`` is still minus infinity leaves m and l untouched. P values are held in the queue as 23 bits, because a P16 value is never negative and has eight zero fraction bits.
 
 .. list-table::
    :header-rows: 1

@@ -20,7 +20,11 @@ module sk_softmax
   localparam int ChunkWidth = $clog2(Chunks);
   localparam int LaneWidth = (RowsPar > 1) ? $clog2(RowsPar) : 1;
   localparam int GroupWidth = (MAX_ROWS / RowsPar > 1) ? $clog2(MAX_ROWS / RowsPar) : 1;
-  localparam int ProwDepth = 4;
+  // Size the P queue for the reservation loop
+  // At LANES = 512 a row keeps its entry for 17 cycles, from its first chunk
+  // until the pop is counted, and rows issue every four cycles. Four entries
+  // would stall the issue at every fifth row.
+  localparam int ProwDepth = 5;
   localparam int ProwCountWidth = $clog2(ProwDepth + 1);
 
   if (LANES != 64 && LANES != 128 && LANES != 256 && LANES != 512) begin : g_lanes_check
