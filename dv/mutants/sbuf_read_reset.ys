@@ -5,7 +5,7 @@
 # mutated copy in build/mutants/119/rtl:
 #   yosys -q -l build/mutwork/sbuf_read_reset.log dv/mutants/sbuf_read_reset.ys
 # The mutant raises the read valid in reset, so the unreset sigma register loads a bank word in
-# the first cycle after reset. The softmax takes sigma only two cycles after a read, and every
+# the first cycle after reset. The softmax takes sigma only three cycles after a read, and every
 # read loads it again the cycle before. The proof therefore compares sigma only in the cycle it
 # is due, and the wrapper keeps reads out of reset as the softmax does. The bank RAMs are cut
 # out as shared free signals.
@@ -34,6 +34,6 @@ hierarchy -top equiv
 async2sync
 
 # Prove the matches, the observed valid and sigma by induction
-equiv_simple -seq 2
-equiv_induct -seq 2
+equiv_simple -seq 3
+equiv_induct -seq 3
 equiv_status -assert
