@@ -59,6 +59,7 @@ module sk_queue_ring
   logic          [      DATA_W-1:0] descriptor_data;
   logic                             announced;
   logic                             abort_range;
+  logic                             abort_walk;
   logic                             drain_stop;
 
   // The copy view of the buffer is read only for its line counts
@@ -103,7 +104,7 @@ module sk_queue_ring
   assign index_mask = RING_INDEX_W'((17'd1 << ring_size_log2) - 1'b1);
   assign tail = ring_tail & index_mask;
   assign announced = ring_head != tail;
-  assign abort_range = aborting && ring_head != abort_tail;
+  assign abort_range = abort_walk && ring_head != abort_tail;
   assign drain_stop = draining && ring_head == drain_tail;
   assign desc = sk_desc_t'(descriptor_data);
 
@@ -309,15 +310,24 @@ module sk_queue_ring
   end
 
   // Abort: complete the recorded range, then wait for the terminated jobs
+  // The walk ends for good when the head first reaches the recorded tail, because descriptors
+  // announced later are dispatched normally and take the head past it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aborting   <= 1'b0;
+      abort_walk <= 1'b0;
       abort_tail <= '0;
     end else if (abort_request) begin
       aborting   <= 1'b1;
+      abort_walk <= 1'b1;
       abort_tail <= tail;
-    end else if (aborting && ring_head == abort_tail && !queue_aborting) begin
-      aborting <= 1'b0;
+    end else begin
+      if (ring_head == abort_tail) begin
+        abort_walk <= 1'b0;
+      end
+      if (aborting && !abort_range && !queue_aborting) begin
+        aborting <= 1'b0;
+      end
     end
   end
 

@@ -317,6 +317,13 @@ async def error_kill_abort_drain(dut):
         record = await bench.wait_record(tag)
         assert record["status"] == ST_ABORTED, f"tag 0x{tag:x} status {record['status']}"
     assert (await apb.read(ring_reg(1, "STATUS"))) & 0x4, "ABORTING not shown while jobs run"
+
+    # Run descriptors announced after the abort while the aborted jobs still run
+    await bench.post(1, [dict(opcode=OP_INVAL_SEQ, tag=0x314 + i, seq_id=30 + i) for i in range(2)])
+    for tag in (0x314, 0x315):
+        record = await bench.wait_record(tag)
+        assert record["status"] == ST_SUCCESS, f"tag 0x{tag:x} announced after the abort, status {record['status']}"
+    assert (await apb.read(ring_reg(1, "STATUS"))) & 0x4, "ABORTING cleared while aborted jobs run"
     for ctx, job in running:
         bench.store.release(ctx)
         events.send("finalize", job["job"], EV_OUTPUT_DONE, ST_SUCCESS, 0)
@@ -324,10 +331,10 @@ async def error_kill_abort_drain(dut):
         record = await bench.wait_record(tag)
         assert record["status"] == ST_ABORTED, f"running tag 0x{tag:x} status {record['status']}"
     await wait_for(dut, lambda: int(dut.dispatch_kill.value) == 0, 50, "kill to drop")
-    assert await apb.read(ring_reg(1, "STATUS")) == 0x8
-    assert await apb.read(ring_reg(1, "HEAD")) == 4
+    assert await apb.read(ring_reg(1, "STATUS")) == 0x8, "ABORTING not cleared after the aborted jobs"
+    assert await apb.read(ring_reg(1, "HEAD")) == 6
     assert len(bench.store.jobs) == 3, "an aborted descriptor was dispatched"
-    dut._log.info("abort completed two running jobs and two descriptors with ST_ABORTED")
+    dut._log.info("abort completed two running jobs and two descriptors with ST_ABORTED, and ran two later ones")
 
     # Drain ring 2 while a job runs
     await apb.write(IRQ_STATUS, 0xFF)
