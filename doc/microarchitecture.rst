@@ -498,7 +498,7 @@ A killed context is wound down as follows:
 
 The record of a killed job waits only for ``EV_OUTPUT_DONE`` and, with new rows, ``EV_APPEND_DONE``. Q load reads and walker lookups of the job can therefore still be outstanding when the record is written. The store keeps the context busy until its Q reads return, and the fetch releases the late translations as they arrive.
 
-Abort of a ring is a one-cycle ``abort_request``. The table marks all running attention entries of that ring aborted and killed, while copy, compress and invalidation entries run to completion. The ring records its tail, reads the descriptors from its head to that tail even while paused or disabled, and completes each as a reject with status aborted (bus error when it cannot be read). It reports aborting until its head reaches the recorded tail and no aborted entry of the ring is left. Drain records the tail in the same way, stops offering at it and pulses ``drained`` once the ring has no entry left in the table.
+Abort of a ring is a one-cycle ``abort_request``. The table marks all running attention entries of that ring aborted and killed, while copy, compress and invalidation entries run to completion. The ring records its tail, reads the descriptors from its head to that tail even while paused or disabled, and completes each as a reject with status aborted (bus error when it cannot be read). It reports aborting until its head has reached the recorded tail and no aborted entry of the ring is left. Descriptors announced after the request are checked and dispatched as usual once the head has reached that tail, and they can take the head past it while aborted jobs still run. Drain records the tail in the same way, stops offering at it and pulses ``drained`` once the ring has no entry left in the table.
 
 Context release
 ~~~~~~~~~~~~~~~
