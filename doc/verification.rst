@@ -147,7 +147,7 @@ In that run the CI seeds 1 and 2 took 177 to 297 s of wall time on the default b
 
 Seed 7 on 93bf249 found two faults of the testbench, not of the design. A migration copy retried after a ring abort ran before the repeat of the append that the abort had cut short, so the model's copy held rows that the block's copy could not. A frame was filled with poison while an append into it was still open, so the check of that append read the poison. Both are fixed in 2fea556, where seed 7 passes. The same run also stopped once on the cycle watchdog after the last step, with no AXI transaction open, while the mix waited for a quiet moment for its phases.
 
-On 2fea556, seed 3 on the smallest build failed on a third testbench fault. An appending job with a one-shot append write error was lost to the mid-traffic reset before it met the error, and its repeat met it instead. 8ab4399 disarms the error of a job that completes without meeting it. Seed 3 passes on 8ab4399 (rerun alone, 55 descriptors). Seed 6 on the smallest build stopped on the cycle watchdog in the same way as seed 7 above, after its last step and before its first phase, with no AXI transaction open and no mismatch before. With the watchdog message of 3597bda, which names the mix's open migrations, ring states, holds and open jobs, the rerun shows the cause. Ring 3 was aborted with four descriptors open, a descriptor announced after the request completed before the dispatched job of the abort, and when every job had its record, the ring's STATUS.ABORTING still read 1. The mix waits for ABORTING to clear, so it stopped. This looks like a design fault and is open.
+On 2fea556, seed 3 on the smallest build failed on a third testbench fault. An appending job with a one-shot append write error was lost to the mid-traffic reset before it met the error, and its repeat met it instead. 8ab4399 disarms the error of a job that completes without meeting it. Seed 3 passes on 8ab4399 (rerun alone, 55 descriptors). Seed 6 on the smallest build stopped on the cycle watchdog in the same way as seed 7 above, after its last step and before its first phase, with no AXI transaction open and no mismatch before. With the watchdog message of 3597bda, which names the mix's open migrations, ring states, holds and open jobs, the rerun shows the cause. Ring 3 was aborted with four descriptors open, a descriptor announced after the request completed before the dispatched job of the abort, and when every job had its record, the ring's STATUS.ABORTING still read 1. The mix waits for ABORTING to clear, so it stopped. The ring cleared ABORTING only while its head equalled the recorded tail, and the later descriptor had taken the head past it. Since a5396d3 the ring ends the abort walk when the head first reaches the recorded tail. Seed 6 on the smallest build passes with that change (59 descriptors), and the queue manager unit test ``error_kill_abort_drain`` now runs two descriptors behind an abort. Seed 7 on the default build was not rerun.
 
 Not run: ``make regress SEEDS=20`` on both builds, and any seed at the regression length of three times the CI steps, because one seed took 3 to 15 minutes on the shared machine.
 

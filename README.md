@@ -206,7 +206,7 @@ These bins were not hit. The model of this run still gave the read IDs, the writ
 - Formal limits: the RTL walker's translation property is bounded at depth 18 and has no simulation twin, the reorder buffer is proved at MAX_BURSTS=2 only (a run at 4 was stopped unfinished after 16 minutes), and the job table's response bound assumes that its neighbours answer within 16, 8 and 4 cycles.
 - On a heavily loaded machine the reorder-buffer proof and the proof of mutant row 1 run past their 900 s limits, so `make formal` and `make mutants` fail there.
 - The simulation sweep has run only the LANES=64 point and the smallest build (both bit-identical to the default build and the model); the other nine points have not been simulated. `make sweep` takes about two hours on 8 cores.
-- `make regress SEEDS=8` at the CI length passed 14 of 16 seeds on 2fea556. Seed 3 on the smallest build failed on a testbench fault, fixed in 8ab4399. Seed 6 on the smallest build (and likely seed 7 on the default build with the testbench of 93bf249) stopped on the cycle watchdog because a ring's STATUS.ABORTING stayed 1 after every job of its abort had completed. This looks like a design fault and is open. See `doc/verification.rst`.
+- `make regress SEEDS=8` at the CI length passed 14 of 16 seeds on 2fea556. Seed 3 on the smallest build failed on a testbench fault, fixed in 8ab4399. Seed 6 on the smallest build (and likely seed 7 on the default build with the testbench of 93bf249) stopped on the cycle watchdog because a ring's STATUS.ABORTING stayed 1 after every job of its abort had completed. The cause was a design fault in the ring, fixed in a5396d3, and seed 6 on the smallest build passes on it (`make regress` item rerun alone at the CI length). Seed 7 on the default build was not rerun. See `doc/verification.rst`.
 - The random mix still has limits. Block-table read errors come only from one sequence whose second table line always fails, never from a line read again after an invalidation. The abort check reruns a batch of decodes within the same run, not the whole seed. Records written just before the mid-traffic reset but not yet read are counted as lost and not checked. The record's cycles field is checked only for zero and against an upper bound.
 - The CI items of the random mix (seeds 1 and 2) took 177 to 297 s on the default build and 302 to 931 s on the smallest build under a load average of about 35 on 8 cores, above the aim of about 120 s. `make regress SEEDS=20` and seeds at the regression length (three times the CI steps) have not been run.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
