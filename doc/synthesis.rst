@@ -179,7 +179,7 @@ Top-level size
 
 ``make synth`` synthesizes ``sk_top`` at the smallest build (``LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16``) unless you set ``SYNTH_TOP_PARAMS``. Time rules out a larger build, and memory is not known to. The unit runs at the default parameters already add up to 1,408,406 cells without the two arrays (``sk_append_copy`` 292,505, two page decoders of 210,280 cells each, ``sk_finalize`` 203,987, ``sk_softmax`` 133,797, ``sk_kv_fetch`` 115,722, ``sk_qo_store`` 107,200, ``sk_bt_walker`` 66,251, ``sk_queue_mgr`` 45,684 and ``sk_regs`` 22,700). These runs used 2.6 to 17 s of CPU time per 1000 cells, which puts the default build at one to seven hours on a free core before the arrays are counted. The 292,505-cell ``sk_append_copy`` peaked at 1.2 GB and the smallest top held 3.3 GB before technology mapping, so a 24 GB machine has room for a larger build, but no run has shown it. ``LANES=128`` shrinks the arrays, the softmax, ``sk_finalize`` and ``sk_qo_store``, but the page decoders, ``sk_kv_fetch``, ``sk_bt_walker``, ``sk_queue_mgr`` and ``sk_regs`` keep their default size, which is already 670,917 cells. On a shared machine a synthesis run gets a fraction of a core, so ``make synth`` stays at the smallest build, the only one with a chance to finish within a working day there.
 
-The table has no ``sk_top`` row. A synthesis of the smallest build on the RTL of 1570486 (the same RTL as d96477c) started at 23:33 UTC. At 01:53 UTC, after 140 minutes of wall-clock time, Yosys had finished the generic optimization and ABC was mapping the kept modules one at a time. It had reached the lanes of the compressed decoder in the K-plane page decoder, and Yosys held 3.3 GB.
+The table has no ``sk_top`` row. A synthesis of the smallest build on the RTL of 1570486 (the same RTL as d96477c) started at 23:33 UTC on 2026-12-20. It got about a tenth of a core for its first 90 minutes on the shared machine, finished the Yosys step after 3 hours 35 minutes of wall-clock time (7,110 s of CPU time, 3.65 GB peak memory), and then failed the flow's final ``check -assert`` on the two drivers of ``dispatch.job_kill`` listed under Failing checks. So the smallest build fits easily in memory, and about two hours of CPU time is what a run needs.
 
 Layout
 ------
@@ -840,7 +840,7 @@ The flow refuses every flop array over 4096 bits, because such arrays must go th
 Known issues
 ------------
 
-* ``sk_top`` has no synthesis row and no layout at any size. The smallest build was still in technology mapping after 140 minutes on the shared machine, see Top-level size.
+* ``sk_top`` has no synthesis row and no layout at any size. The smallest build on 1570486 finished the Yosys step after 3 hours 35 minutes (7,110 s of CPU, 3.65 GB peak) and failed the final ``check -assert``, because ``dispatch.job_kill`` has two drivers in the kept hierarchy: ``sk_queue_dispatch`` declares it as an output of the ``source`` modport and never drives it, and ``sk_queue_mgr`` drives it from the job table. Driving it inside ``sk_queue_dispatch`` will remove the second driver.
 * ``sk_score_array`` and ``sk_value_array`` have no synthesis row of the current RTL. The ``sk_softmax`` row is of 948e3cd, which registers the score-bank read address and is not yet on main. The last run of the softmax as it is on main was on 9bfe059, before the RAM shape rule and a small change in ``sk_softmax_arrive``, and it missed setup by 22.3 ps.
 * The layout of ``sk_regs`` has no detailed routing result, so it has no DRC count and is not signed off. No other unit has a layout of the current RTL, see What was not laid out.
 * ``sk_kv_fetch``, ``sk_append_copy`` and ``sk_qo_store`` miss hold at BC before placement on paths into macro write data, see Failing paths. Only a layout of these units can show that hold repair closes them.

@@ -185,14 +185,17 @@ The table gives the last ``make sweep`` result of every point. A point passes wh
    * - Point
      - Result
      - RTL commit, date
+   * - LANES=128, LANES=256, MAX_BURSTS=1, MAX_BURSTS=2, MAX_BURSTS=4
+     - bit-identical to the default build and the model on all 20 jobs
+     - 22af40f, 2026-12-21
+   * - MAX_HEAD_DIM=128
+     - bit-identical on its 19 jobs, the D=256 decode left out as the build allows
+     - 22af40f, 2026-12-21
    * - LANES=64
      - bit-identical to the default build and the model
      - RTL before d96477c, 2026-12-20
-   * - LANES=128, LANES=256
-     - not simulated. A run on d96477c (2026-12-21) built LANES=128 and was stopped before its first simulation
-     - none
-   * - MAX_HEAD_DIM=64, MAX_HEAD_DIM=128, MAX_BURSTS=1, MAX_BURSTS=2, MAX_BURSTS=4, BTC_ENTRIES=16, BTC_ENTRIES=64
-     - not simulated
+   * - MAX_HEAD_DIM=64, BTC_ENTRIES=16, BTC_ENTRIES=64
+     - not finished when this table was written (the run on 22af40f was still going)
      - none
 
 The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs twelve top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.

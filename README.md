@@ -68,7 +68,7 @@ bash .ci/run
 | `make test-small` | no | every top-level case on the smallest build |
 | `make targets` | no | the target measurements alone, on the default build |
 | `make regress SEEDS=N` | no | N seeds of the random mix on both builds, each three times as long as a CI seed, with the count of passing and failing seeds |
-| `make sweep` | no | every sweep point, compared with the default build and the model. Only LANES=64 has been simulated (bit-identical, 2026-12-20, on the RTL before d96477c), see `doc/verification.rst` |
+| `make sweep` | no | every sweep point, compared with the default build and the model. On 22af40f (2026-12-21) LANES=128 and 256, MAX_HEAD_DIM=128 and MAX_BURSTS=1, 2 and 4 were bit-identical, and LANES=64 was on the RTL before d96477c (2026-12-20). See `doc/verification.rst` |
 | `make coverage` | no | line, branch, toggle and functional coverage of the top-level suite on instrumented builds, with a report per bin and per RTL source (`BUILDS=small COVERAGE_SELECT=small-` for the smallest build alone) |
 | `make durations` | no | records the item times of the last `make test` in `dv/durations.txt`, from which `make test` orders its items |
 | `make model` | no | the Murphi models (needs Debian's `rumur`) |
@@ -100,19 +100,21 @@ The target measurements stay in CI. The table below gives the CPU time of each p
 | items of `make test` | 5,588 s | recorded times (`dv/durations.txt`) of the 250 items that CI runs |
 | sum | about 11,200 s | |
 
-On 2 cores you should expect about 95 minutes, including a minute for the packages. On 8 cores the three cores of lint, elab, formal and mutants need about 22 minutes and `make test` about 25 minutes on its five, because the longest item (`test_arrays[l512_d256-random_jobs]`, 1,179 s) bounds it, so `.ci/run` should take about 26 minutes.
+The item time of `test_arrays[l512_d256-random_jobs]` in the table (1,179 s) predates its cut to the same nine jobs at about 10 s of simulation (e75ba97), which takes about 1,170 s off the sum. On an idle machine you should therefore expect about 85 minutes on 2 cores, including a minute for the packages, and on 8 cores about 22 minutes, set by the three cores of lint, elab, formal and mutants. These are estimates, not runs.
+
+The last `.ci/run` here (commit 0905744, 2026-12-21, a fresh clone with an empty HOME, 8 cores shared with a synthesis run, a layout run and `make sweep`, load about 15) ran `make lint` in 773 s and `make elab` in 1,507 s on its three cores, both passing, while `make test` passed 250 items with 1 expected failure in 2,433 s (610 s for the shipped builds and 1,823 s of pytest) on its five. `make formal` and `make mutants` were still running when this README was written, so that run gives no total time.
 
 ## Measured results
 
-The target figures were measured by `make test` in `.ci/run` on commit 09d310a (the RTL of the current main) on 2026-12-20, seed 1, on the default build with 180-cycle memory latency and reordering across IDs. `dv/tests/test_targets.py`, `dv/tests/test_migration.py` and `dv/tests/test_invalidation.py` print them as `FIGURE:` lines, and `make targets` repeats them.
+The target figures were measured by `make test` in `.ci/run` on commit 0905744 (the RTL of the current main) on 2026-12-21, seed 1, on the default build with 180-cycle memory latency and reordering across IDs. `dv/tests/test_targets.py`, `dv/tests/test_migration.py` and `dv/tests/test_invalidation.py` print them as `FIGURE:` lines, and `make targets` repeats them.
 
 | Measurement | Target | Measured |
 |---|---|---|
-| Read port utilization, decode BF16, D=128, G=8, P=16, 1,024-token contexts, 8 sequences on 2 queues | at least 85% per port | 98.1% (port 0), 98.0% (port 1) |
-| The same run with one page in 16 migrated and invalidated | at least 75%, outputs bit-identical | 83.7% and 92.9%, outputs bit-identical to the run without migration (97.9% and 97.8%) |
+| Read port utilization, decode BF16, D=128, G=8, P=16, 1,024-token contexts, 8 sequences on 2 queues | at least 85% per port | 98.1% (port 0), 98.1% (port 1) |
+| The same run with one page in 16 migrated and invalidated | at least 75%, outputs bit-identical | 82.2% and 91.3%, outputs bit-identical to the run without migration (97.9% and 97.8%) |
 | The same decode with 128-token contexts | reported | 68.0% and 68.7% |
-| The same decode at D=64, G=8 | reported | 85.6% and 86.1% |
-| Fence latency during the migration run, descriptor to record | reported | 26 to 999 cycles (mean 533) |
+| The same decode at D=64, G=8 | reported | 85.1% and 85.6% |
+| Fence latency during the migration run, descriptor to record | reported | 220 to 1,227 cycles (mean 488) |
 | LSE error against FP64, 1,024 rows per head dimension and data kind | at most 2^-12 | worst 2^-17.5 to 2^-17.9 |
 | Per-row relative L2 error against FP64, worst row at D=64 / 128 / 256, Gaussian data | at most 2^-9 | 2^-8.77 / 2^-8.92 / 2^-9.01 (missed, see Known issues) |
 | The same, data with an outlier channel | at most 2^-9 | 2^-8.07 / 2^-8.09 / 2^-8.27 (missed) |
@@ -199,16 +201,17 @@ These bins were not hit. The model of this run still gave the read IDs, the writ
 ## Known issues
 
 - The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the rounded FP64 result. `test_targets[default-accuracy_against_fp64]` is the one entry of `dv/known_issues.txt`.
-- Synthesis is incomplete. `sk_top` has no row at any size: the smallest build was still in technology mapping after 140 minutes on the shared machine. `sk_score_array` and `sk_value_array` have no row of the current RTL, so the 360 MHz clock is not yet shown for the whole block.
+- Synthesis is incomplete. `sk_top` has no row at any size. The smallest build on 1570486 (the RTL of d96477c) went through the whole Yosys step in 3 hours 35 minutes (7,110 s of CPU, 3.65 GB peak) and then failed the flow's final `check -assert` with 8 problems: `dispatch.job_kill[0..7]` has two drivers in the kept hierarchy. `sk_queue_dispatch` takes the `source` modport of `sk_dispatch_if`, whose `job_kill` is an output that it never drives, while `sk_queue_mgr` drives the same signal from the job table. Simulation, lint and the flat elaboration of `make elab` do not see it. The fix is to drive `dispatch.job_kill` inside `sk_queue_dispatch` (from a new input) or to give the dispatcher a modport without `job_kill`. It is not in the design yet, so no timing figure of the top exists. `sk_score_array` and `sk_value_array` have no row at LANES=512. Their runs of 1570486 (the array RTL of main) were stopped after 3 hours 25 minutes in ABC, with 462 and 567 kept modules mapped one at a time, because they could not end inside the working day (they got about a tenth of a core for their first 90 minutes). The 360 MHz clock is therefore not yet shown for the whole block.
+- The per-row copies of the K and V slices in the arrays (`k_valid`, `k_row` and `q_load_row` in `sk_score_mac`, `read_data` in `sk_value_vbuf`) are equal registers, and Yosys's `opt_merge` merges equal flops unless the `always_ff` block itself carries `(* keep *)` (seen on a small design, not yet in an array netlist). The copies that cut the slice fan-out at LANES=512 may therefore end up as one register per slice. No array netlist at LANES=512 exists yet to show it.
+- The `sk_softmax` row is of the registered score-bank address (4d315f1). The fifth P-queue entry added after it (7cceb6e, about 400 flops) has not been synthesized.
 - Layout: `sk_regs` reached global routing with every slack positive, but its detailed routing did not finish, so it has no DRC count and is not signed off. No other unit and no build of `sk_top` has been laid out, because every other unit with a synthesis row is past 40,000 cells (`doc/synthesis.rst`, What was not laid out).
 - Coverage has been measured on 16 of the 61 small cases only, with no default-build case (see Coverage). No directed test was added for the bins that were not hit.
 - Four mutant equivalence proofs hold under stated conditions: row 80 where an out-of-range read returns zero as in Verilator, rows 94 and 119 in the cycles a read result is due with reads held off in reset, and row 90 for buffers that have held a tile since reset. No row has reached the top-level selection, because every survivor of its unit test has a proof.
 - Formal limits: the RTL walker's translation property is bounded at depth 18 and has no simulation twin, the reorder buffer is proved at MAX_BURSTS=2 only (a run at 4 was stopped unfinished after 16 minutes), and the job table's response bound assumes that its neighbours answer within 16, 8 and 4 cycles.
 - On a heavily loaded machine the reorder-buffer proof and the proof of mutant row 1 run past their 900 s limits, so `make formal` and `make mutants` fail there.
-- The simulation sweep has run only the LANES=64 point and the smallest build (both bit-identical to the default build and the model); the other nine points have not been simulated. `make sweep` takes about two hours on 8 cores.
+- The simulation sweep has not finished MAX_HEAD_DIM=64, BTC_ENTRIES=16 and BTC_ENTRIES=64 (the run on 22af40f was still going at landing), and LANES=64 was last simulated on the RTL before d96477c. The six points that finished were bit-identical to the default build and the model. The smallest build, which has all four of those parameters moved, passes its twelve CI cases in every `make test`.
 - `make regress SEEDS=8` at the CI length passed 14 of 16 seeds on 2fea556. Seed 3 on the smallest build failed on a testbench fault, fixed in 8ab4399. Seed 6 on the smallest build (and likely seed 7 on the default build with the testbench of 93bf249) stopped on the cycle watchdog because a ring's STATUS.ABORTING stayed 1 after every job of its abort had completed. The cause was a design fault in the ring, fixed in a5396d3, and seed 6 on the smallest build passes on it (`make regress` item rerun alone at the CI length). Seed 7 on the default build was not rerun. See `doc/verification.rst`.
 - The random mix still has limits. Block-table read errors come only from one sequence whose second table line always fails, never from a line read again after an invalidation. The abort check reruns a batch of decodes within the same run, not the whole seed. Records written just before the mid-traffic reset but not yet read are counted as lost and not checked. The record's cycles field is checked only for zero and against an upper bound.
 - The CI items of the random mix (seeds 1 and 2) took 177 to 297 s on the default build and 302 to 931 s on the smallest build under a load average of about 35 on 8 cores, above the aim of about 120 s. `make regress SEEDS=20` and seeds at the regression length (three times the CI steps) have not been run.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- A probe that released reset on a clock edge tripped the `sk_reg_slice_chk` assertion in the fetch engine. It was not investigated.
-- `.ci/run` has not been run since `make test` ran a selection on the smallest build and the checks began to run beside it. Its time in Build and test is an estimate from the recorded figures.
+- `.ci/run` has not been timed on an idle machine. The run on 0905744 shared its cores with other work, and its formal and mutant steps had not ended when this README was written (see CI run time). The 30-minute aim on 8 cores and the 2-core time are estimates from recorded figures.
