@@ -840,7 +840,7 @@ The flow refuses every flop array over 4096 bits, because such arrays must go th
 Known issues
 ------------
 
-* ``sk_top`` has no synthesis row and no layout at any size. The smallest build on 1570486 finished the Yosys step after 3 hours 35 minutes (7,110 s of CPU, 3.65 GB peak) and failed the final ``check -assert``, because ``dispatch.job_kill`` has two drivers in the kept hierarchy: ``sk_queue_dispatch`` declares it as an output of the ``source`` modport and never drives it, and ``sk_queue_mgr`` drives it from the job table. Driving it inside ``sk_queue_dispatch`` will remove the second driver.
+* ``sk_top`` has no synthesis row and no layout at any size. The smallest build on 1570486 finished the Yosys step after 3 hours 35 minutes (7,110 s of CPU, 3.65 GB peak) and failed the final ``check -assert``, because ``dispatch.job_kill`` has two drivers in the kept hierarchy: ``sk_queue_dispatch`` declares it as an output of the ``source`` modport and never drives it, and ``sk_queue_mgr`` drives it from the job table. ``sk_queue_dispatch`` now drives it from a new input, and an elaboration of the smallest build with the hierarchy kept (``read_slang --keep-hierarchy``, ``proc``, ``check -assert``) passes, where the commit before reports the 8 problems. The top has not been synthesized again since.
 * ``sk_score_array`` and ``sk_value_array`` have no synthesis row of the current RTL. The ``sk_softmax`` row is of 948e3cd, which registers the score-bank read address and is not yet on main. The last run of the softmax as it is on main was on 9bfe059, before the RAM shape rule and a small change in ``sk_softmax_arrive``, and it missed setup by 22.3 ps.
 * The layout of ``sk_regs`` has no detailed routing result, so it has no DRC count and is not signed off. No other unit has a layout of the current RTL, see What was not laid out.
 * ``sk_kv_fetch``, ``sk_append_copy`` and ``sk_qo_store`` miss hold at BC before placement on paths into macro write data, see Failing paths. Only a layout of these units can show that hold repair closes them.

@@ -17,6 +17,7 @@ module sk_queue_dispatch
     output logic                 [   JOB_W-1:0]      alloc_entry,
     output sk_queue_alloc_t                          alloc,
     input  logic                 [CONTEXTS-1:0]      kill,
+    input  logic                 [    JOBS-1:0]      job_kill,
            sk_dispatch_if.source                     dispatch,
            sk_cmd_if.source                          cmd,
            sk_inval_if.source                        inval
@@ -224,6 +225,7 @@ module sk_queue_dispatch
   end
 
   assign dispatch.kill = kill;
+  assign dispatch.job_kill = job_kill;
 
   // Copy and compress commands
   always_ff @(posedge clk) begin

@@ -145,6 +145,7 @@ module sk_queue_mgr
       .alloc_entry(alloc_entry),
       .alloc      (alloc),
       .kill       (kill),
+      .job_kill   (job_kill),
       .dispatch   (dispatch),
       .cmd        (cmd),
       .inval      (inval)
@@ -220,8 +221,6 @@ module sk_queue_mgr
       .kill              (kill),
       .job_kill          (job_kill)
   );
-
-  assign dispatch.job_kill = job_kill;
 
   // Completion records
   sk_queue_record u_record (

@@ -201,7 +201,7 @@ These bins were not hit. The model of this run still gave the read IDs, the writ
 ## Known issues
 
 - The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the rounded FP64 result. `test_targets[default-accuracy_against_fp64]` is the one entry of `dv/known_issues.txt`.
-- Synthesis is incomplete. `sk_top` has no row at any size. The smallest build on 1570486 (the RTL of d96477c) went through the whole Yosys step in 3 hours 35 minutes (7,110 s of CPU, 3.65 GB peak) and then failed the flow's final `check -assert` with 8 problems: `dispatch.job_kill[0..7]` has two drivers in the kept hierarchy. `sk_queue_dispatch` takes the `source` modport of `sk_dispatch_if`, whose `job_kill` is an output that it never drives, while `sk_queue_mgr` drives the same signal from the job table. Simulation, lint and the flat elaboration of `make elab` do not see it. The fix is to drive `dispatch.job_kill` inside `sk_queue_dispatch` (from a new input) or to give the dispatcher a modport without `job_kill`. It is not in the design yet, so no timing figure of the top exists. `sk_score_array` and `sk_value_array` have no row at LANES=512. Their runs of 1570486 (the array RTL of main) were stopped after 3 hours 25 minutes in ABC, with 462 and 567 kept modules mapped one at a time, because they could not end inside the working day (they got about a tenth of a core for their first 90 minutes). The 360 MHz clock is therefore not yet shown for the whole block.
+- Synthesis is incomplete. `sk_top` has no row at any size. The smallest build on 1570486 (the RTL of d96477c) went through the whole Yosys step in 3 hours 35 minutes (7,110 s of CPU, 3.65 GB peak) and then failed the flow's final `check -assert` with 8 problems: `dispatch.job_kill[0..7]` has two drivers in the kept hierarchy. `sk_queue_dispatch` takes the `source` modport of `sk_dispatch_if`, whose `job_kill` is an output that it never drives, while `sk_queue_mgr` drives the same signal from the job table. Simulation, lint and the flat elaboration of `make elab` do not see it. `sk_queue_dispatch` now drives `dispatch.job_kill` from a new input, like `dispatch.kill`, and a Yosys elaboration of the smallest build with the hierarchy kept passes `check -assert` (it reports the 8 problems on the commit before). The top has not been synthesized again since, so no timing figure of the top exists. `sk_score_array` and `sk_value_array` have no row at LANES=512. Their runs of 1570486 (the array RTL of main) were stopped after 3 hours 25 minutes in ABC, with 462 and 567 kept modules mapped one at a time, because they could not end inside the working day (they got about a tenth of a core for their first 90 minutes). The 360 MHz clock is therefore not yet shown for the whole block.
 - The per-row copies of the K and V slices in the arrays (`k_valid`, `k_row` and `q_load_row` in `sk_score_mac`, `read_data` in `sk_value_vbuf`) are equal registers, and Yosys's `opt_merge` merges equal flops unless the `always_ff` block itself carries `(* keep *)` (seen on a small design, not yet in an array netlist). The copies that cut the slice fan-out at LANES=512 may therefore end up as one register per slice. No array netlist at LANES=512 exists yet to show it.
 - The `sk_softmax` row is of the registered score-bank address (4d315f1). The fifth P-queue entry added after it (7cceb6e, about 400 flops) has not been synthesized.
 - Layout: `sk_regs` reached global routing with every slack positive, but its detailed routing did not finish, so it has no DRC count and is not signed off. No other unit and no build of `sk_top` has been laid out, because every other unit with a synthesis row is past 40,000 cells (`doc/synthesis.rst`, What was not laid out).
