@@ -185,18 +185,17 @@ The table gives the last ``make sweep`` result of every point. A point passes wh
    * - Point
      - Result
      - RTL commit, date
-   * - LANES=128, LANES=256, MAX_BURSTS=1, MAX_BURSTS=2, MAX_BURSTS=4
+   * - LANES=64, LANES=128, LANES=256, MAX_BURSTS=1, MAX_BURSTS=2, MAX_BURSTS=4, BTC_ENTRIES=16, BTC_ENTRIES=64
      - bit-identical to the default build and the model on all 20 jobs
      - 22af40f, 2026-12-21
    * - MAX_HEAD_DIM=128
      - bit-identical on its 19 jobs, the D=256 decode left out as the build allows
      - 22af40f, 2026-12-21
-   * - LANES=64
-     - bit-identical to the default build and the model
-     - RTL before d96477c, 2026-12-20
-   * - MAX_HEAD_DIM=64, BTC_ENTRIES=16, BTC_ENTRIES=64
-     - not finished when this table was written (the run on 22af40f was still going)
-     - none
+   * - MAX_HEAD_DIM=64
+     - bit-identical on its 18 jobs, the D=128 and D=256 decodes left out as the build allows
+     - 22af40f, 2026-12-21
+
+The whole ``make sweep`` (``SWEEP_SIM_JOBS=2``) took 62 minutes on an 8-core machine shared with other runs. The RTL of 22af40f differs from main only in the abort walk of ``sk_queue_ring`` and the dispatcher's ``job_kill`` wiring. The sweep's jobs contain no abort and the wiring change alters no signal value, so the sweep was not run again on main.
 
 The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs twelve top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
 

@@ -68,7 +68,7 @@ bash .ci/run
 | `make test-small` | no | every top-level case on the smallest build |
 | `make targets` | no | the target measurements alone, on the default build |
 | `make regress SEEDS=N` | no | N seeds of the random mix on both builds, each three times as long as a CI seed, with the count of passing and failing seeds |
-| `make sweep` | no | every sweep point, compared with the default build and the model. On 22af40f (2026-12-21) LANES=128 and 256, MAX_HEAD_DIM=128 and MAX_BURSTS=1, 2 and 4 were bit-identical, and LANES=64 was on the RTL before d96477c (2026-12-20). See `doc/verification.rst` |
+| `make sweep` | no | every sweep point, compared with the default build and the model. On 22af40f (2026-12-21) all ten points passed, bit-identical to the default build and the model, in 62 minutes. See `doc/verification.rst` |
 | `make coverage` | no | line, branch, toggle and functional coverage of the top-level suite on instrumented builds, with a report per bin and per RTL source (`BUILDS=small COVERAGE_SELECT=small-` for the smallest build alone) |
 | `make durations` | no | records the item times of the last `make test` in `dv/durations.txt`, from which `make test` orders its items |
 | `make model` | no | the Murphi models (needs Debian's `rumur`) |
@@ -102,7 +102,7 @@ The target measurements stay in CI. The table below gives the CPU time of each p
 
 The item time of `test_arrays[l512_d256-random_jobs]` in the table (1,179 s) predates its cut to the same nine jobs at about 10 s of simulation (e75ba97), which takes about 1,170 s off the sum. On an idle machine you should therefore expect about 85 minutes on 2 cores, including a minute for the packages, and on 8 cores about 22 minutes, set by the three cores of lint, elab, formal and mutants. These are estimates, not runs.
 
-The last `.ci/run` here (commit 0905744, 2026-12-21, a fresh clone with an empty HOME, 8 cores shared with a synthesis run, a layout run and `make sweep`, load about 15) ran `make lint` in 773 s and `make elab` in 1,507 s on its three cores, both passing, while `make test` passed 250 items with 1 expected failure in 2,433 s (610 s for the shipped builds and 1,823 s of pytest) on its five. `make formal` and `make mutants` were still running when this README was written, so that run gives no total time.
+The last `.ci/run` here (commit 0905744, 2026-12-21, a fresh clone with an empty HOME, 8 cores shared with a synthesis run, a layout run and `make sweep`, load about 15) ran `make lint` in 773 s and `make elab` in 1,507 s on its three cores, both passing, while `make test` passed 250 items with 1 expected failure in 2,433 s (610 s for the shipped builds and 1,823 s of pytest) on its five. `make formal` and `make mutants` were still running when this README was written, so that run gives no total time. The dispatcher fix that followed (a61919e) was checked with lint of both builds, the queue-manager unit tests, a Yosys elaboration with the hierarchy kept, and `test_queue_control[small-abort_with_bursts_in_flight]`, not with a whole `.ci/run`.
 
 ## Measured results
 
@@ -209,7 +209,6 @@ These bins were not hit. The model of this run still gave the read IDs, the writ
 - Four mutant equivalence proofs hold under stated conditions: row 80 where an out-of-range read returns zero as in Verilator, rows 94 and 119 in the cycles a read result is due with reads held off in reset, and row 90 for buffers that have held a tile since reset. No row has reached the top-level selection, because every survivor of its unit test has a proof.
 - Formal limits: the RTL walker's translation property is bounded at depth 18 and has no simulation twin, the reorder buffer is proved at MAX_BURSTS=2 only (a run at 4 was stopped unfinished after 16 minutes), and the job table's response bound assumes that its neighbours answer within 16, 8 and 4 cycles.
 - On a heavily loaded machine the reorder-buffer proof and the proof of mutant row 1 run past their 900 s limits, so `make formal` and `make mutants` fail there.
-- The simulation sweep has not finished MAX_HEAD_DIM=64, BTC_ENTRIES=16 and BTC_ENTRIES=64 (the run on 22af40f was still going at landing), and LANES=64 was last simulated on the RTL before d96477c. The six points that finished were bit-identical to the default build and the model. The smallest build, which has all four of those parameters moved, passes its twelve CI cases in every `make test`.
 - `make regress SEEDS=8` at the CI length passed 14 of 16 seeds on 2fea556. Seed 3 on the smallest build failed on a testbench fault, fixed in 8ab4399. Seed 6 on the smallest build (and likely seed 7 on the default build with the testbench of 93bf249) stopped on the cycle watchdog because a ring's STATUS.ABORTING stayed 1 after every job of its abort had completed. The cause was a design fault in the ring, fixed in a5396d3, and seed 6 on the smallest build passes on it (`make regress` item rerun alone at the CI length). Seed 7 on the default build was not rerun. See `doc/verification.rst`.
 - The random mix still has limits. Block-table read errors come only from one sequence whose second table line always fails, never from a line read again after an invalidation. The abort check reruns a batch of decodes within the same run, not the whole seed. Records written just before the mid-traffic reset but not yet read are counted as lost and not checked. The record's cycles field is checked only for zero and against an upper bound.
 - The CI items of the random mix (seeds 1 and 2) took 177 to 297 s on the default build and 302 to 931 s on the smallest build under a load average of about 35 on 8 cores, above the aim of about 120 s. `make regress SEEDS=20` and seeds at the regression length (three times the CI steps) have not been run.
