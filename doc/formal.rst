@@ -412,7 +412,7 @@ Known issues
 
 - The reorder buffer is proved only with two regions, not the eight of the default build.
 - On a heavily loaded machine the reorder buffer proof and the proof of mutant row 1 run
-  past their 900 s limits, so ``make formal`` and ``make mutants`` fail there.
+  past the former 900 s limit, so ``make formal`` and ``make mutants`` failed there. The limit is now 2,400 s per proof.
 - The walker translation proof is bounded at depth 18 and has no simulation twin, because
   its check needs the versions of the block table that the harness models.
 - The bounded response of the job table holds for the stated bounds on its neighbours.

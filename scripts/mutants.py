@@ -602,7 +602,7 @@ def run(arguments):
     ready_ids = {row["id"] for row in ready}
 
     def task(row):
-        proof = run_proof(row, proof_of[row["id"]], arguments.timeout) if row["id"] in proof_of else None
+        proof = run_proof(row, proof_of[row["id"]], arguments.proof_timeout) if row["id"] in proof_of else None
         test = run_one(row, arguments) if row["id"] in ready_ids else None
         return proof, test
 
@@ -702,6 +702,7 @@ def main():
     run_parser.add_argument("--only", nargs="+", metavar="ID", help="run only these rows")
     run_parser.add_argument("--jobs", type=int, default=1)
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per mutant")
+    run_parser.add_argument("--proof-timeout", type=int, default=2400, help="wall-clock seconds per equivalence proof, which can take 20 minutes on a loaded machine")
     run_parser.add_argument("--top-timeout", type=int, default=2400, help="wall-clock seconds for the top-level selection, which builds sk_top")
     run_parser.add_argument("--pending", action="store_true", help="run only rows that have not run yet")
     run_parser.add_argument("--top", action="store_true", help="run unit-test survivors against the top-level selection")

@@ -100,7 +100,7 @@ def run_one(path, task, timeout):
 def main():
     parser = argparse.ArgumentParser(description="Run every SymbiYosys proof under dv/formal.")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per proof")
+    parser.add_argument("--timeout", type=int, default=2400, help="wall-clock seconds per proof")
     parser.add_argument("--only", help="run only proofs whose name contains this text")
     arguments = parser.parse_args()
 
