@@ -208,7 +208,7 @@ These bins were not hit. The model of this run still gave the read IDs, the writ
 - Coverage has been measured on 16 of the 61 small cases only, with no default-build case (see Coverage). No directed test was added for the bins that were not hit.
 - Four mutant equivalence proofs hold under stated conditions: row 80 where an out-of-range read returns zero as in Verilator, rows 94 and 119 in the cycles a read result is due with reads held off in reset, and row 90 for buffers that have held a tile since reset. No row has reached the top-level selection, because every survivor of its unit test has a proof.
 - Formal limits: the RTL walker's translation property is bounded at depth 18 and has no simulation twin, the reorder buffer is proved at MAX_BURSTS=2 only (a run at 4 was stopped unfinished after 16 minutes), and the job table's response bound assumes that its neighbours answer within 16, 8 and 4 cycles.
-- On a heavily loaded machine the reorder-buffer proof (920 s alone) and the proof of mutant row 1 (1,281 s alone) ran past the former 900 s limit, and the `.ci/run` on 0905744 failed `make formal` on the first of them. The limit of a proof is now 2,400 s in both `make formal` and `make mutants`. That run was made after the change only for the two scripts' options, not for the proofs.
+- On a heavily loaded machine the reorder-buffer proof (920 s alone) and the proof of mutant row 1 (1,281 s alone) ran past the former 900 s limit, and the `.ci/run` on 0905744 failed `make formal` on the first of them. The limit of a proof is now 2,400 s in both `make formal` and `make mutants`. No proof was run again after the change.
 - `make regress SEEDS=8` at the CI length passed 14 of 16 seeds on 2fea556. Seed 3 on the smallest build failed on a testbench fault, fixed in 8ab4399. Seed 6 on the smallest build (and likely seed 7 on the default build with the testbench of 93bf249) stopped on the cycle watchdog because a ring's STATUS.ABORTING stayed 1 after every job of its abort had completed. The cause was a design fault in the ring, fixed in a5396d3, and seed 6 on the smallest build passes on it (`make regress` item rerun alone at the CI length). Seed 7 on the default build was not rerun. See `doc/verification.rst`.
 - The random mix still has limits. Block-table read errors come only from one sequence whose second table line always fails, never from a line read again after an invalidation. The abort check reruns a batch of decodes within the same run, not the whole seed. Records written just before the mid-traffic reset but not yet read are counted as lost and not checked. The record's cycles field is checked only for zero and against an upper bound.
 - The CI items of the random mix (seeds 1 and 2) took 177 to 297 s on the default build and 302 to 931 s on the smallest build under a load average of about 35 on 8 cores, above the aim of about 120 s. `make regress SEEDS=20` and seeds at the regression length (three times the CI steps) have not been run.
