@@ -102,7 +102,7 @@ The target measurements stay in CI. The table below gives the CPU time of each p
 
 The item time of `test_arrays[l512_d256-random_jobs]` in the table (1,179 s) predates its cut to the same nine jobs at about 10 s of simulation (e75ba97), which takes about 1,170 s off the sum. On an idle machine you should therefore expect about 85 minutes on 2 cores, including a minute for the packages, and on 8 cores about 22 minutes, set by the three cores of lint, elab, formal and mutants. These are estimates, not runs.
 
-The last `.ci/run` here (commit 0905744, 2026-12-21, a fresh clone with an empty HOME, 8 cores shared with a synthesis run, a layout run and `make sweep`, load about 15) ran `make lint` in 773 s and `make elab` in 1,507 s on its three cores, both passing, while `make test` passed 250 items with 1 expected failure in 2,433 s (610 s for the shipped builds and 1,823 s of pytest) on its five. `make formal` and `make mutants` were still running when this README was written, so that run gives no total time. The dispatcher fix that followed (a61919e) was checked with lint of both builds, the queue-manager unit tests, a Yosys elaboration with the hierarchy kept, and `test_queue_control[small-abort_with_bursts_in_flight]`, not with a whole `.ci/run`.
+The last `.ci/run` here (commit 0905744, 2026-12-21, a fresh clone with an empty HOME, 8 cores shared with a synthesis run, a layout run and `make sweep`, load about 15) ran `make lint` in 773 s and `make elab` in 1,507 s on its three cores, both passing, while `make test` passed 250 items with 1 expected failure in 2,433 s (610 s for the shipped builds and 1,823 s of pytest) on its five. `make formal` then failed: the reorder-buffer proof hit its 900 s limit on the loaded machine, with the other 14 proofs passing in 932 s. The limit is now 2,400 s per proof (69ec680), and the run was stopped during `make mutants`, so it gives no total time and no whole `.ci/run` has passed on the current main. The dispatcher fix that followed (a61919e) was checked with lint of both builds, the queue-manager unit tests, a Yosys elaboration with the hierarchy kept, and `test_queue_control[small-abort_with_bursts_in_flight]`, not with a whole `.ci/run`.
 
 ## Measured results
 
