@@ -213,4 +213,4 @@ These bins were not hit. The model of this run still gave the read IDs, the writ
 - The random mix still has limits. Block-table read errors come only from one sequence whose second table line always fails, never from a line read again after an invalidation. The abort check reruns a batch of decodes within the same run, not the whole seed. Records written just before the mid-traffic reset but not yet read are counted as lost and not checked. The record's cycles field is checked only for zero and against an upper bound.
 - The CI items of the random mix (seeds 1 and 2) took 177 to 297 s on the default build and 302 to 931 s on the smallest build under a load average of about 35 on 8 cores, above the aim of about 120 s. `make regress SEEDS=20` and seeds at the regression length (three times the CI steps) have not been run.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- `.ci/run` has not been timed on an idle machine. The run on 0905744 shared its cores with other work, and its formal and mutant steps had not ended when this README was written (see CI run time). The 30-minute aim on 8 cores and the 2-core time are estimates from recorded figures.
+- `.ci/run` has not been timed on an idle machine, and no whole run has passed on the current main. The run on 0905744 shared its cores with other work and failed `make formal` on the former 900 s proof limit (see CI run time). The 30-minute aim on 8 cores and the 2-core time are estimates from recorded figures.
