@@ -5,7 +5,7 @@ set sdc_version 2.0
 # Define the core clock
 # A combinational cell such as sk_fp8_to_bf16 has no clock port. It gets a
 # virtual clock, so that its path is timed between the neighbours' registers.
-set clk_period 2780
+set clk_period 2777
 set clk_port [get_ports -quiet clk]
 if { [llength $clk_port] > 0 } {
   create_clock -name clk -period $clk_period $clk_port
@@ -16,7 +16,7 @@ if { [llength $clk_port] > 0 } {
 # Budget the ports
 # Every interface output is registered at the sender, so an input arrives
 # after a clock-to-Q and a wire. A fifth of the period is kept for that on
-# each side of a port, which leaves the receiving logic 2224 ps.
+# each side of a port, which leaves the receiving logic 2221.6 ps.
 set io_max_delay [expr {0.2 * $clk_period}]
 
 # An input changes no earlier than the sending flop's fast-corner clock-to-Q,

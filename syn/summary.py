@@ -190,7 +190,7 @@ def table(arguments):
 
     failing = [row["name"] for row in rows if row["slack"] < 0 or row["hold_slack"] < 0]
     print()
-    print(f"{len(rows) - len(failing)} met, {len(failing)} failing at 2780 ps")
+    print(f"{len(rows) - len(failing)} met, {len(failing)} failing at 2777 ps")
 
 
 def run_date(row):

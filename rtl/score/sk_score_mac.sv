@@ -58,17 +58,20 @@ module sk_score_mac
 
   // Align the issue with the K read
   // Every row keeps its own valids, and each drives the enables of one row.
-  // The keep attribute stops Yosys from merging the equal bits into one flop.
-  (* keep *)
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      k_valid <= '0;
-      k_row_valid <= '0;
-      q_load_row <= '0;
-    end else begin
-      k_valid <= {ROWS_PAR{issue_valid}};
-      k_row_valid <= k_valid;
-      q_load_row <= {ROWS_PAR{q_load}};
+  // Each copy is a register of its own with keep, because Yosys merges equal
+  // bits that share one register cell even when that cell carries keep.
+  for (genvar row = 0; row < ROWS_PAR; row++) begin : g_valid
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        k_valid[row] <= 1'b0;
+        k_row_valid[row] <= 1'b0;
+        q_load_row[row] <= 1'b0;
+      end else begin
+        k_valid[row] <= issue_valid;
+        k_row_valid[row] <= k_valid[row];
+        q_load_row[row] <= q_load;
+      end
     end
   end
 

@@ -96,17 +96,24 @@ module sk_value_mac
   // Register the product valid per row and dim
   // The valid is formed a stage early and copied once per tree, so that each
   // copy drives the 16 multipliers of one tree straight from a flop instead
-  // of one gate driving every multiplier of the array. The keep attribute
-  // stops Yosys from merging the equal copies.
+  // of one gate driving every multiplier of the array. Each copy is a
+  // register of its own with keep, because Yosys merges equal bits that share
+  // one register cell.
   logic [ROWS_PAR-1:0][1:0] product_valid;
+  logic product_next;
 
-  (* keep *)
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      product_valid <= '0;
-    end else begin
-      product_valid <= {(2 * ROWS_PAR) {stage_valid[VReadLatency-1] &&
-          !stage_tag[VReadLatency-1].job_end}};
+  assign product_next = stage_valid[VReadLatency-1] && !stage_tag[VReadLatency-1].job_end;
+
+  for (genvar row = 0; row < ROWS_PAR; row++) begin : g_product_row
+    for (genvar dim = 0; dim < 2; dim++) begin : g_product_dim
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          product_valid[row][dim] <= 1'b0;
+        end else begin
+          product_valid[row][dim] <= product_next;
+        end
+      end
     end
   end
 

@@ -56,14 +56,17 @@ module sk_value_vbuf
 
   // Flag the read per copy
   // Each copy of the flag enables one copy of the data, 512 flops at most.
+  // Every copy is a register of its own, so that Yosys keeps it.
   logic [COPIES-1:0] read_done;
 
-  (* keep *)
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_done <= {COPIES{1'b0}};
-    end else begin
-      read_done <= {COPIES{read_enable}};
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_done
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_done[copy] <= 1'b0;
+      end else begin
+        read_done[copy] <= read_enable;
+      end
     end
   end
 
