@@ -1,7 +1,7 @@
 Synthesis and timing
 ====================
 
-Samarkand-PAE is synthesized with the Yosys step of OpenROAD-flow-scripts for the ASAP7 platform and timed with OpenSTA against the 360 MHz clock, a period of 2780 ps. Setup is checked at the slow corner (WC, SS libraries) and hold at the fast corner (BC, FF libraries). Each unit is synthesized on its own at the default parameters, and the whole ``sk_top`` is synthesized at the default build and at the smallest one. The figures are taken before placement, so they contain no wire parasitics and no clock tree. They show which register stages are too long, and they bound the cell count and area that the layout flow starts from.
+Samarkand-PAE is synthesized with the Yosys step of OpenROAD-flow-scripts for the ASAP7 platform and timed with OpenSTA against the 360 MHz clock at a period of 2777 ps. Setup is checked at the slow corner (WC, SS libraries) and hold at the fast corner (BC, FF libraries). Each unit is synthesized on its own at the default parameters, and the whole ``sk_top`` is synthesized at the default build and at the smallest one. The figures are taken before placement, so they contain no wire parasitics and no clock tree. They show which register stages are too long, and they bound the cell count and area that the layout flow starts from.
 
 Running synthesis
 -----------------
@@ -142,16 +142,16 @@ Constraints
      - Value
      - Reason
    * - clock ``clk``
-     - 2780 ps
-     - 360 MHz
+     - 2777 ps
+     - 360 MHz is 2777.8 ps, so the period is rounded down to a whole picosecond
    * - input delay, maximum
-     - 556 ps (a fifth of the period)
+     - 555.4 ps (a fifth of the period)
      - Every unit registers its outputs, so an input arrives after the sender's clock-to-Q and the wire between units.
    * - input delay, minimum
      - 20 ps
      - An input cannot change before the sender's fast-corner clock-to-Q, about 45 ps for the flops in these netlists.
    * - output delay, maximum
-     - 556 ps
+     - 555.4 ps
      - Leaves the receiving unit the same wire and setup budget.
    * - output delay, minimum
      - -20 ps
@@ -163,7 +163,7 @@ Constraints
      - 3.898 fF
      - Four buffer inputs, the same load ABC assumes.
 
-With these budgets an input-to-register or register-to-output path has 2224 ps and a register-to-register path the full 2780 ps. Every input, ``rst_n`` included, and every output has both a minimum and a maximum delay.
+With these budgets an input-to-register or register-to-output path has 2221.6 ps and a register-to-register path the full 2777 ps. Every input, ``rst_n`` included, and every output has both a minimum and a maximum delay.
 
 Before placement the reset is not timed. ``rst_n`` reaches every control flop through one unbuffered net, so its slew at this stage has no meaning. ``syn/sta.tcl`` sets a false path from ``rst_n`` for the synthesis reports only, and layout times the reset from the same constraint file once the net is buffered. The synthesis hold figures use an ideal clock, so they only show that no data path is shorter than a flop's hold time at the fast corner.
 
