@@ -188,6 +188,29 @@ module sk_finalize_arb_chk
     else $error("more write responses than bursts for a client");
   end
 
+  // Count record AWs in the arbiter slot, taking each accept from AWID a cycle later
+  logic       accepted;
+  logic       record_taken;
+  logic [1:0] record_lagging;
+  logic [1:0] record_waiting;
+  logic       record_was_waiting;
+
+  assign record_taken   = accepted && awid == AXI_ID_W'(RecordClient);
+  assign record_waiting = record_lagging - 2'(record_taken);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted <= 1'b0;
+      record_lagging <= '0;
+      record_was_waiting <= 1'b0;
+    end else begin
+      accepted <= aw_accept;
+      record_lagging <= record_waiting +
+          2'(client_aw_valid[RecordClient] && client_aw_ready[RecordClient]);
+      record_was_waiting <= record_waiting != '0;
+    end
+  end
+
   // Backpressure on every client, written out because a generate loop shares one point
   cover_output_aw_stall :
   cover property (client_aw_valid[OutputClient] && !client_aw_ready[OutputClient]);
@@ -195,8 +218,14 @@ module sk_finalize_arb_chk
   cover_output_w_stall :
   cover property (client_w_valid[OutputClient] && !client_w_ready[OutputClient]);
 
+  // The record writer starts a record only once its previous W beat was taken, which needs the
+  // previous AW out of the slot, so aw_ready never falls for it and the stall point cannot be hit.
+  // The held point covers a record AW that waits in its slot instead.
   cover_record_aw_stall :
   cover property (client_aw_valid[RecordClient] && !client_aw_ready[RecordClient]);
+
+  cover_record_aw_held :
+  cover property (record_was_waiting && !record_taken);
 
   cover_record_w_stall :
   cover property (client_w_valid[RecordClient] && !client_w_ready[RecordClient]);
