@@ -460,6 +460,10 @@ The write buffer is a 128-beat 1R1W RAM filled in write order. The output writer
 
 The arbiter holds each client's AW in a register slice and grants round-robin among output (ID 0), records (ID 1), append (ID 2) and copy (ID 3). The AXI ID is the client index. W beats follow in AW order, a whole burst at a time, from a 4-entry order FIFO through a register slice. BREADY is high out of reset, and each B response is routed by its ID one cycle later. A client offers an AW only with its data ready or on its way. The W channel can still wait a few cycles for append data while a decoder reads the same forward buffer.
 
+Each slot is a two-entry register slice (``sk_reg_slice``), so a client sees ``aw_ready`` low only when two of its AWs wait in the slot and it offers a third. The W beats of a burst are taken only after the arbiter has accepted its AW, because ``w_ready`` needs the client's entry at the head of the order FIFO and ``aw_accept`` pushes that entry. The completion writer ``sk_queue_record`` starts a record only when its ``aw_valid`` and ``w_valid`` registers are both clear, that is, after the single W beat of the previous record has been taken and therefore after the previous AW has left the slot. At most one record AW is in the slot, the skid register of the slice stays empty and ``aw_ready`` of the record client never falls. A record AW still waits in its slot while AWREADY is low or another client is granted, and the checker covers that wait (``cover_record_aw_held``). The record stall point (``cover_record_aw_stall``) cannot be hit.
+
+The copy writer ``sk_append_copy_write`` offers its next AW as soon as the previous one is taken, with up to four bursts open, so the copy client can fill its slot. The beats of a burst whose AW has not been accepted stay in the writer's 64-beat buffer and 2-beat W slice, so the copy client reaches the stall only when the two bursts in its slot and the one it offers add up to 66 beats or less. Bursts are 32 beats except the last of a plane, which means a plane must end in a short burst. With AWREADY held low, a copy of 33 K lines and 33 V lines (bursts of 32, 1, 32 and 1 beats) stalls the copy client, whether its first AW or another client's AW is waiting on AWREADY. Copies of whole 32-line or 64-line planes never do.
+
 Append and copy engine
 ----------------------
 
