@@ -211,6 +211,33 @@ module sk_finalize_arb_chk
     end
   end
 
+  // Excuse a record stall after an AW offered while an earlier record W beat was still open, until
+  // every open beat is taken. The completion writer never does this, but the finalize testbench
+  // client does it on purpose. Two open bursts fit in the slot and four in the order FIFO.
+  logic [2:0] record_open;
+  logic       record_early;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_open  <= '0;
+      record_early <= 1'b0;
+    end else begin
+      record_open <= record_open +
+          3'(client_aw_valid[RecordClient] && client_aw_ready[RecordClient]) -
+          3'(client_w_valid[RecordClient] && client_w_ready[RecordClient] &&
+             client_w[RecordClient][0]);
+      if (client_aw_valid[RecordClient] && client_aw_ready[RecordClient] && record_open != '0) begin
+        record_early <= 1'b1;
+      end else if (record_open == '0) begin
+        record_early <= 1'b0;
+      end
+    end
+  end
+
+  assert_record_aw_ready :
+  assert property (record_early || client_aw_ready[RecordClient])
+  else $error("record client saw AW back-pressure without offering early");
+
   // Backpressure on every client, written out because a generate loop shares one point
   cover_output_aw_stall :
   cover property (client_aw_valid[OutputClient] && !client_aw_ready[OutputClient]);
