@@ -201,6 +201,10 @@ module sk_record_aw_formal
   assert_record_count :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) record_waiting == occupancy);
 
+  // Keep the open count within its three bits, two in the slot and four in the order FIFO
+  assert_record_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) record_open <= 3'd6);
+
   // Prove the simulation form, which excuses an early AW
   assert_record_aw_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
