@@ -4,14 +4,15 @@ Formal proofs and mutants
 The invariants that simulation misses most easily are proved with SymbiYosys on small
 instances of the RTL: ordering in the FIFOs, exclusive grants and bounded waits in the
 arbiters, the epoch counts of the walker fence, the translations the walker hands over
-after an invalidation, the region accounting of the reorder buffers, the job table and the
-tile credits between the score array and the softmax. Each property is written once, as a
-concurrent assertion of one expression in a checker module under ``rtl/checkers``
-(``sk_*_prop_chk.sv``). The proof binds that checker to the unit, and
-``rtl/checkers/sk_prop_chk_bind.sv`` binds the same checker to every instance of the full
-design, so the property also runs in Verilator with the top-level tests and in ``make
-lint``. The walker checker is bound in ``rtl/checkers/sk_bind_mem.sv`` instead, so it also
-runs in the walker and fetch unit tests.
+after an invalidation, the region accounting of the reorder buffers, the job table, the
+tile credits between the score array and the softmax, and the record slot of the write
+master. Each property is written once, as a concurrent assertion of one expression in a
+checker module under ``rtl/checkers`` (``sk_*_prop_chk.sv``). The proof binds that checker
+to the unit, and ``rtl/checkers/sk_prop_chk_bind.sv`` binds the same checker to every
+instance of the full design, so the property also runs in Verilator with the top-level
+tests and in ``make lint``. The walker checker is bound in ``rtl/checkers/sk_bind_mem.sv``
+instead, so it also runs in the walker and fetch unit tests. The record slot proof is an
+exception, described in its own section below.
 
 Running the proofs
 ------------------
@@ -92,6 +93,12 @@ Properties
        starts queued.
      - Pushes only with space, job ends carry no tile start, a tile start is pushed only
        while ``overwrite_ok`` holds, and the softmax returns only tiles it was given.
+   * - ``sk_queue_record`` and ``sk_finalize_arb`` (harness)
+     - The record client's ``aw_ready`` is high whenever reset is deasserted, its slot
+       holds at most one AW, and the completion writer never offers an AW while the W beat
+       of its previous record is open. The count of record AWs in the slot kept by
+       ``sk_finalize_arb_chk`` equals the slot occupancy.
+     - Nothing. The other clients and the AXI port are free, handshake rules included.
 
 The walker checker follows where each translation comes from. A line read is marked as
 removed when an invalidation of its sequence applies while the read is outstanding,
@@ -131,13 +138,58 @@ installed word to the hit stage by ``assert_walker_hit_word`` at cycle 11, and n
 as stale a walk whose read the bus takes in the cycle an invalidation applies by
 ``assert_walker_commit_fresh`` at cycle 8. These runs are not part of ``make formal``.
 
+Record slot of the write master
+-------------------------------
+
+The record slot proof (``dv/formal/sk_record_aw.sby``) shows that the completion writer
+never meets a full slot in the write master, as described in the microarchitecture
+document, section Finalize and write master. It runs the real ``sk_queue_record`` and
+``sk_finalize_arb`` at the package sizes. The other three write clients, the AXI port, the
+ring configuration and the completions are free inputs. It has two tasks:
+
+- ``writer`` connects the completion writer to the record client. It proves that
+  ``aw_ready`` of the record client is high whenever reset is deasserted, that the slot
+  holds at most one AW, and that the writer never offers an AW while the W beat of an
+  earlier record is still open (an early AW).
+- ``client`` replaces the writer by a free record client that keeps only the one-beat
+  format. It proves that ``aw_ready`` stays high except from an early AW until every open
+  W beat has been taken, which is the form checked in simulation. It also proves that at
+  most six record W beats are open (two AWs in the slot and four in the order FIFO), so the
+  3-bit count of open beats in the checker cannot wrap. A bound of five fails at step 11.
+
+Both tasks prove that the count of record AWs in the slot kept by ``sk_finalize_arb_chk``,
+which the cover point ``cover_record_aw_held`` uses, equals the occupancy of the slot's
+register slice. Yosys cannot read that checker, because it uses implications and
+``sk_handshake_chk``. The harness therefore holds a copy of the checker's count and of its
+early AW tracking, and the properties are written in the harness. A change to either
+piece of the checker must be copied into the harness.
+
+One deliberate test bug was applied to a copy of ``sk_queue_record.sv`` in the build
+folder and not kept. It lets the writer start a record while its W beat is still valid
+(``writer_free`` without ``!record_wr.w_valid``). Task ``writer`` then fails by ``abc pdr``
+on the never-early assertion, with a trace of 8 steps. A bounded run to depth 12
+(``smtbmc yices``) fails first at step 6 on the same assertion, and with that assertion
+removed, the always-ready and single-AW assertions fail at step 6. The simulation form of
+the ready check cannot find this bug, because it excuses the early AW, and task ``client``
+proves it for any record client. These runs are not part of ``make formal``.
+
 Simulation twins
 ----------------
 
-Every proved property except the version check of the walker also runs as a concurrent
-assertion in Verilator, because the checker that the proof binds is bound to the design
-as well. The harness invariants of the reorder buffer and the walker run only in their
-proofs.
+Every proved property except the version check of the walker and most of the record slot
+proof also runs as a concurrent assertion in Verilator, because the checker that the proof
+binds is bound to the design as well. The harness invariants of the reorder buffer and the
+walker run only in their proofs.
+
+The record slot proof binds no checker. Its ready check runs in simulation as
+``assert_record_aw_ready`` in ``sk_finalize_arb_chk``, in the excused form of task
+``client``. That checker is also bound in the finalize unit test, whose record client
+offers early AWs on purpose (``finalize_record_contention``), so the unexcused check
+would fail there. The count check and the properties of task ``writer`` run only in the
+proof, because the checker has no port for the slot state and cannot tell the completion
+writer from a testbench client. A record stall in the top-level tests still fails ``make
+coverage``, because ``cover_record_aw_stall`` is listed in ``dv/coverage/unreachable.txt``
+and the report fails on a listed point that is hit.
 
 .. list-table::
    :header-rows: 1
@@ -178,6 +230,14 @@ proofs.
      - ``sk_queue_table_prop_chk``
      - ``sk_prop_chk_bind.sv``
      - top-level tests
+   * - ``sk_record_aw_*``, ready check
+     - ``sk_finalize_arb_chk``
+     - ``sk_bind_final.sv``
+     - finalize unit tests, top-level tests
+   * - ``sk_record_aw_*``, count and ``writer`` checks
+     - harness only
+     - none
+     - not in simulation
    * - ``sk_score_drain``
      - ``sk_score_drain_prop_chk``
      - ``sk_prop_chk_bind.sv``
@@ -188,6 +248,16 @@ fetch unit tests (``python3 -m pytest dv/units/walker dv/units/fetch``, both bui
 each), in the seven cases of ``dv/tests/test_invalidation.py``, the three cases of
 ``dv/tests/test_block_table_cache.py`` and seeds 1 and 2 of ``dv/tests/test_mix.py`` on the small
 build, and in ``make lint``. No default-build top-level test has run with it yet.
+
+The record ready check as landed in commit ``4a49260`` (2026-12-21) passed in the finalize
+unit tests (``python3 -m pytest dv/units/finalize``, both builds) and in ``make lint-point``
+for the default and small builds. The control unit tests (``dv/units/ctrl``) also passed,
+but they do not contain the write master, so the check does not run there. Counts added to
+a copy of the checker showed that in the small finalize build the check was excused three
+times, covering all 751 cycles in which the record client saw ``aw_ready`` low, and was
+active in 27,825 cycles. On the small build, seeds 1 and 2 of ``test_mix`` and the
+``bad_descriptors`` case of ``test_queues`` passed with the check. No default-build
+top-level test has run with it yet.
 
 Results
 -------
@@ -208,102 +278,111 @@ proved by k-induction, the others by property-directed reachability (``abc pdr``
      - ``sk_rr_arb``, N=3
      - unbounded, pdr
      - pass
-     - 2 s
+     - 1 s
    * - ``sk_arb_rr_n4``
      - ``sk_rr_arb``, N=4
      - unbounded, pdr
      - pass
-     - 6 s
+     - 1 s
    * - ``sk_arb_wrr_n3_w2``
      - ``sk_wrr_arb``, N=3, WEIGHT_WIDTH=2
      - unbounded, pdr
      - pass
-     - 4 s
+     - 1 s
    * - ``sk_arb_wrr_n4_w3``
      - ``sk_wrr_arb``, N=4, WEIGHT_WIDTH=3
      - unbounded, pdr
      - pass
-     - 7 s
+     - 3 s
    * - ``sk_bt_walker_translation``
      - ``sk_bt_walker``, 16 entries
      - unbounded, k-induction at depth 1
      - pass
-     - 127 s
+     - 68 s
    * - ``sk_bt_walker_versions``
      - ``sk_bt_walker``, 16 entries
      - bounded, depth 18
      - pass
-     - 168 s
+     - 94 s
    * - ``sk_bt_walker_fence``
      - ``sk_bt_walker_fence``
      - unbounded, pdr
      - pass
-     - 6 s
+     - 3 s
    * - ``sk_comp_word_fifo_depth4_view2``
      - ``sk_comp_word_fifo``, DEPTH=4, VIEW=2
      - unbounded, pdr
      - pass
-     - 4 s
+     - 3 s
    * - ``sk_comp_word_fifo_depth8_view4``
      - ``sk_comp_word_fifo``, DEPTH=8, VIEW=4
      - unbounded, pdr
      - pass
-     - 28 s
+     - 14 s
    * - ``sk_fifo_flop_depth3``
      - ``sk_fifo``, DEPTH=3
      - unbounded, pdr
      - pass
-     - 3 s
+     - 1 s
    * - ``sk_fifo_flop_depth4``
      - ``sk_fifo``, DEPTH=4
      - unbounded, pdr
      - pass
-     - 3 s
+     - 2 s
    * - ``sk_fifo_ram_depth4``
      - ``sk_fifo_ram``, DEPTH=4
      - unbounded, pdr
      - pass
-     - 7 s
+     - 3 s
    * - ``sk_fifo_ram_depth5``
      - ``sk_fifo_ram``, DEPTH=5
      - unbounded, pdr
      - pass
-     - 13 s
+     - 5 s
    * - ``sk_kv_fetch_rob_max_bursts2``
      - ``sk_kv_fetch_rob``, MAX_BURSTS=2
      - unbounded, k-induction at depth 4
      - pass
-     - 4 s
+     - 2 s
    * - ``sk_kv_fetch_rob_max_bursts4``
      - ``sk_kv_fetch_rob``, MAX_BURSTS=4
      - unbounded, k-induction at depth 4
      - pass
-     - 8 s
+     - 5 s
    * - ``sk_kv_fetch_rob_max_bursts8``
      - ``sk_kv_fetch_rob``, MAX_BURSTS=8
      - unbounded, k-induction at depth 4
      - pass
-     - 61 s
+     - 22 s
    * - ``sk_queue_table``
      - ``sk_queue_table``, 8 jobs, 30-cycle response
      - unbounded, pdr
      - pass
-     - 89 s
+     - 25 s
+   * - ``sk_record_aw_writer``
+     - ``sk_queue_record`` and ``sk_finalize_arb``, 8 jobs
+     - unbounded, pdr
+     - pass
+     - 8 s
+   * - ``sk_record_aw_client``
+     - ``sk_finalize_arb``, free record client
+     - unbounded, pdr
+     - pass
+     - 36 s
    * - ``sk_score_drain``
      - ``sk_score_drain``, 2 credits
      - unbounded, pdr
      - pass
-     - 41 s
+     - 19 s
 
-The times are from ``make formal FORMAL_JOBS=2`` on commit ``105bdc7`` (2026-12-21), which
-passed all 18 proofs in 297 s. The machine was shared with synthesis, layout and
-simulation runs at a load of about 18 on eight cores. The reorder buffer proof with two
-regions, which took between 206 s and 920 s by ``abc pdr`` on earlier commits, now takes
-a few seconds. A repeat of ``make formal FORMAL_JOBS=2`` on commit ``66d9f39``
-(2026-12-21), which changes only the runner, passed all 18 proofs in 149 s at a lower load.
-Its longest proofs were the walker version check (99 s), the walker translation property
-(67 s) and the job table and tile credit proofs (22 s and 24 s), with 18 s for the reorder
-buffer with eight regions.
+The times are from ``make formal FORMAL_JOBS=2`` on commit ``72d93d0`` (2026-12-21), which
+passed all 20 proofs in 168 s. The machine was shared with other runs at a load of about
+18 to 20 on eight cores. A run on commit ``4a49260``, before the bound on the open record
+count was added, passed all 20 proofs in 193 s at a similar load. Before the record slot
+proof existed, the same command passed the other 18 proofs in 297 s on commit ``105bdc7``
+at a similar load and in 149 s on commit ``66d9f39`` at a lower load. The reorder buffer
+proof with two regions, which took between 206 s and 920 s by ``abc pdr`` on earlier
+commits, now takes a few seconds.
 
 Sizes and limits
 ----------------
@@ -333,6 +412,8 @@ Sizes and limits
   the events at all is left to the top-level tests.
 - The tile credit proof shortens the drain delay to 2 cycles, because the credits do not
   depend on it.
+- The record slot proof takes the package sizes (eight jobs, four write clients and a
+  4-entry order FIFO in the write master). It assumes nothing but reset in the first cycle.
 - The walker translation property is proved unbounded on 16 cache entries. The version
   check of task ``versions`` is bounded, at depth 18 from reset. Each further step roughly
   doubles its run time (a run towards depth 24 had reached depth 17 after three minutes on
@@ -628,6 +709,10 @@ Known issues
   twin, because it needs the versions of the block table that the harness models. The
   translation property that it checks end to end is proved unbounded, and its checker runs
   in simulation.
+- The record slot proof checks copies of the count and the early AW tracking of
+  ``sk_finalize_arb_chk``, not the checker itself. In simulation only the excused ready
+  check runs, so a completion writer that offers early AWs is found by the proof and by a
+  hit of ``cover_record_aw_stall`` in ``make coverage``, but by no assertion.
 - The bounded response of the job table holds for the stated bounds on its neighbours.
   That the other units deliver the events of every job is shown only by the top-level
   tests.
