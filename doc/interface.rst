@@ -642,7 +642,7 @@ A record is 32 bytes, written as one beat with 32 byte strobes.
    * - 2
      - 31:0
      - cycles
-     - cycles from dispatch until the completion writer hands the record to the write master, saturating (see Completion)
+     - cycles from dispatch until the completion writer hands the record to the write master, saturating (see Failed and aborted jobs)
    * - 3
      - 1:0
      - result_format
