@@ -6,14 +6,17 @@ import pytest
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from sk_tb import host as regs
-from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
-from sk_tb.bench import APPEND_WRITE_ID, COPY_WRITE_ID, OUTPUT_WRITE_ID, RECORD_WRITE_ID, Bench, raw_descriptor
+from sk_tb.axi_mem import PAGE_MASK, ReadPortConfig, WritePortConfig
+from sk_tb.bench import APPEND_WRITE_ID, COPY_READ_ID, COPY_WRITE_ID, OUTPUT_WRITE_ID, RECORD_WRITE_ID, Bench, raw_descriptor
 from sk_tb.env import CLOCK_PERIOD_PS, TopEnv
-from sk_tb.host import LINE_BYTES, CopyDescriptor, SlotConfig, frame_shift_for
+from sk_tb.host import LINE_BYTES, RECORD_BYTES, CopyDescriptor, SlotConfig, Status, frame_shift_for
 from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 FRAME_SHIFT = frame_shift_for([SlotConfig(head_dim=256, page=64)])
 AW_BLOCK_CYCLES = 4000
+COPY_STALL_CYCLES = 2000
+COPY_STALL_LINES = 33
+COPY_BURST_BEATS = 32
 UNKNOWN_OPCODE = 0x42
 FIRST_REGION = dict(buffer_base=0x1000_0000, kv_base=0x4000_0000)
 SECOND_REGION = dict(buffer_base=0x2000_0000, kv_base=0x8000_0000)
@@ -48,6 +51,97 @@ async def mixed_traffic(bench, rng, sequence_base, decode_tokens=120):
         prefill = bench.attention(seq, slot, rng, qtok=qtok, start=0, end=seq.length, qpos0=seq.length - qtok)
         jobs.append(await bench.submit(queue, prefill, label=f"ring {queue} {qtok}-token chunk"))
     return jobs
+
+
+def copy_bursts(writes):
+    """Address and beat count of every copy burst for the model's writes, in write order.
+
+    The copy writer issues bursts of at most 32 beats that stop at 4 KiB.
+    """
+    bursts = []
+    for write in writes:
+        address = write.address
+        while address < write.end:
+            stop = min(write.end, address + COPY_BURST_BEATS * LINE_BYTES, (address | PAGE_MASK) + 1)
+            bursts.append((address, (stop - address) // LINE_BYTES))
+            address = stop
+    return bursts
+
+
+async def wait_for_aw(env, ident, timeout_cycles):
+    """Wait until AWVALID is high with AWID ident; return the cycle."""
+    deadline = env.cycle + timeout_cycles
+    while not (int(env.dut.axi_w_awvalid.value) and int(env.dut.axi_w_awid.value) == ident):
+        assert env.cycle < deadline, f"no AW with ID {ident} offered within {timeout_cycles} cycles"
+        await env.cycles(1)
+    return env.cycle
+
+
+async def copy_with_aw_blocked(bench, source, record_first):
+    """Copy 33 K and 33 V lines while AWREADY is held low, then check the bursts on the bus log."""
+    env = bench.env
+    variant = "after a rejected descriptor" if record_first else "alone"
+    first_write = len(env.mem.w.log)
+    first_read = len(env.mem.r1.log)
+
+    # Hold AWREADY low
+    env.mem.configure_writes(awready_stall=1.0)
+    blocked = env.cycle
+
+    # Park the record AW of a rejected descriptor on the port
+    rejected = None
+    if record_first:
+        rejected = await bench.submit(0, raw_descriptor(UNKNOWN_OPCODE, bench.host.take_tag()), label="unknown opcode ahead of the copy")
+        bench.expect_status(rejected, Status.BAD_DESCRIPTOR)
+        offered = await wait_for_aw(env, RECORD_WRITE_ID, COPY_STALL_CYCLES)
+        bench.log.info("record AW of the rejected descriptor offered at cycle %d", offered)
+
+    # Copy with nothing appending ahead of it
+    copy = CopyDescriptor(
+        tag=bench.host.take_tag(),
+        src_page=source.entries[0].page,
+        dst_page=bench.host.pages.alloc(),
+        k_lines=COPY_STALL_LINES,
+        v_lines=COPY_STALL_LINES,
+    )
+    job = await bench.submit(0, copy, label=f"copy of {COPY_STALL_LINES} K and V lines {variant}")
+    bench.expect_status(job, Status.SUCCESS)
+    expected = copy_bursts(job.result.writes)
+    assert [beats for _, beats in expected] == [32, 1, 32, 1], f"the copy does not split into bursts of 32, 1, 32 and 1 beats: {expected}"
+
+    # Release AW after the stall and check against the model
+    await env.cycles(COPY_STALL_CYCLES)
+    released = env.cycle
+    env.mem.configure_writes(awready_stall=0.0)
+    bench.log.info("AW blocked from cycle %d to %d, copy %s", blocked, released, variant)
+    await bench.wait()
+    bench.check()
+    assert job.record.status == Status.SUCCESS, f"{job.label}: {job.record}"
+
+    # Require exactly the four copy bursts, all accepted after the release
+    writes = env.mem.w.log[first_write:]
+    bursts = [txn for txn in writes if txn.id == COPY_WRITE_ID]
+    for txn in bursts:
+        bench.log.info("copy burst %s", txn)
+    found = [(txn.addr, txn.length) for txn in bursts]
+    assert found == expected, f"copy bursts {[(hex(a), n) for a, n in found]}, expected {[(hex(a), n) for a, n in expected]}"
+    early = [str(txn) for txn in bursts if txn.issue_cycle < released]
+    assert not early, f"copy bursts accepted while AW was blocked: {early}"
+
+    # Require the source read while AW was blocked
+    reads = [txn for txn in env.mem.r1.log[first_read:] if txn.id == COPY_READ_ID and txn.done_cycle is not None and txn.done_cycle < released]
+    assert reads, "no copy read completed while AW was blocked"
+
+    # Require the first AW on the port to wait through the block
+    if record_first:
+        address = bench.host.cring_base + RECORD_BYTES * rejected.record.slot_index
+        waiting = next(txn for txn in writes if txn.id == RECORD_WRITE_ID and txn.first_byte == address)
+    else:
+        waiting = bursts[0]
+    bench.log.info("first AW offered at cycle %d and accepted at cycle %d", waiting.valid_cycle, waiting.issue_cycle)
+    assert blocked < waiting.valid_cycle < released <= waiting.issue_cycle, f"{waiting} was not offered while AW was blocked (cycles {blocked} to {released})"
+    if record_first:
+        assert waiting.issue_cycle < bursts[0].issue_cycle, f"the copy's first AW was accepted before the record AW {waiting}"
 
 
 @cocotb.test()
@@ -111,6 +205,23 @@ async def write_stalls_on_every_client(dut):
     counts = {name: len(env.mem.w.transactions(ids={ident})) for name, ident in (("output", OUTPUT_WRITE_ID), ("record", RECORD_WRITE_ID), ("append", APPEND_WRITE_ID), ("copy", COPY_WRITE_ID))}
     bench.log.info("write bursts per client: %s", counts)
     assert all(counts.values()), f"a write client issued nothing: {counts}"
+    await env.finish()
+
+
+@cocotb.test()
+async def copy_aw_stall(dut):
+    env = await TopEnv(dut, write_config=WritePortConfig(b_latency=16)).start()
+    bench = Bench(env, frame_shift=FRAME_SHIFT)
+    await bench.setup()
+    rng = np.random.default_rng(59)
+    config = SlotConfig(head_dim=64, group=4, page=32)
+    await bench.program_slot(0, config)
+    source = bench.host.new_sequence(590, config)
+    bench.host.fill_random(source, 2 * config.page, rng)
+
+    # Stall the copy's own first AW, then one behind a record AW
+    await copy_with_aw_blocked(bench, source, record_first=False)
+    await copy_with_aw_blocked(bench, source, record_first=True)
     await env.finish()
 
 
