@@ -346,6 +346,9 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
    * - ``test_memory.py`` ``write_stalls_on_every_client``
      - AW and W backpressure on each write client
      - Outputs, records, appends and copies run against an AW port that stalls 90% of the cycles and a W port that stalls 60%. AW is then blocked for 4,000 cycles while six descriptors with an unknown opcode are rejected and every ring announces a decode, an append across a page boundary and a copy. Every write ID must appear on the port.
+   * - ``test_memory.py`` ``copy_aw_stall``
+     - AW backpressure on the copy client
+     - A copy of 33 K and 33 V lines (bursts of 32, 1, 32 and 1 beats) runs while AWREADY is held low until 2,000 cycles after its doorbell, once alone and once behind the record AW of a rejected descriptor. The AW that leads the port must wait through the block, and the four copy bursts must be accepted after the release.
 
 Last run
 ~~~~~~~~
