@@ -131,7 +131,7 @@ module sk_append_copy_fill
   logic [TILE_TOKEN_W-1:0] quant_row;
   logic [     SLICE_W-1:0] quant_slice;
   logic                    quant_busy;
-  logic                    quant_pending;
+  logic [             1:0] quant_pending;
 
   sk_append_copy_quant #(
       .TAG_WIDTH(TagWidth)
@@ -152,13 +152,13 @@ module sk_append_copy_fill
   // Track beats inside the quantizer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      quant_pending <= 1'b0;
+      quant_pending <= '0;
     end else begin
-      quant_pending <= rsp_take && fp8;
+      quant_pending <= {quant_pending[0], rsp_take && fp8};
     end
   end
 
-  assign quant_busy = quant_pending || quant_valid;
+  assign quant_busy = quant_pending != '0 || quant_valid;
   assign reads_idle = !new_rd.req_valid && read_out == '0 && !quant_busy;
 
   // Write the buffer, directly for BF16 slots
