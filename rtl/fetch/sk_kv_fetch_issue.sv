@@ -61,6 +61,7 @@ module sk_kv_fetch_issue
   logic                              available;
   logic                              belongs;
   logic                              stopped;
+  logic                              sweep;
   logic                              current;
   logic                              matching;
   logic         [       LINES_W-1:0] entry_lines;
@@ -94,6 +95,10 @@ module sk_kv_fetch_issue
   assign available = pointer != tail;
   assign belongs = slot[index].ctx == job_ctx && slot[index].gen == gen[job_ctx];
   assign stopped = dead[job_ctx] || !alive[index];
+
+  // Skip the slots a dead job leaves before its job end. The generation bit of a context
+  // repeats every second job, so a later job of the context would take them for its own.
+  assign sweep = dead[job_ctx] && available && slot[index].ctx == job_ctx;
 
   // Find the next job in dispatch order
   always_comb begin
@@ -162,7 +167,8 @@ module sk_kv_fetch_issue
   always_comb begin
     finish_valid = 1'b0;
     case (phase)
-      ISSUE_CHECK: finish_valid = !dead[job_ctx] && !job[job_ctx].empty && available && !belongs;
+      ISSUE_CHECK:
+      finish_valid = sweep || (!dead[job_ctx] && !job[job_ctx].empty && available && !belongs);
       ISSUE_SHIFT, ISSUE_BASE, ISSUE_ADDRESS: finish_valid = stopped;
       ISSUE_BURST: finish_valid = stopped || (burst_go && burst_last);
       default: finish_valid = 1'b0;
@@ -188,17 +194,17 @@ module sk_kv_fetch_issue
         end
         ISSUE_CHECK: begin
           if (dead[job_ctx] || job[job_ctx].empty) begin
-            phase <= ISSUE_MARK;
+            phase <= sweep ? ISSUE_CHECK : ISSUE_MARK;
           end else if (available && belongs && usable[index] && (!opened || matching)) begin
             phase <= ISSUE_SHIFT;
           end
         end
-        ISSUE_SHIFT: phase <= stopped ? ISSUE_MARK : ISSUE_BASE;
-        ISSUE_BASE: phase <= stopped ? ISSUE_MARK : ISSUE_ADDRESS;
-        ISSUE_ADDRESS: phase <= stopped ? ISSUE_MARK : ISSUE_BURST;
+        ISSUE_SHIFT: phase <= stopped ? ISSUE_CHECK : ISSUE_BASE;
+        ISSUE_BASE: phase <= stopped ? ISSUE_CHECK : ISSUE_ADDRESS;
+        ISSUE_ADDRESS: phase <= stopped ? ISSUE_CHECK : ISSUE_BURST;
         ISSUE_BURST: begin
           if (stopped) begin
-            phase <= ISSUE_MARK;
+            phase <= ISSUE_CHECK;
           end else if (!current) begin
             phase <= ISSUE_CHECK;
           end else if (burst_go && burst_last) begin

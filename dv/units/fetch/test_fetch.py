@@ -888,6 +888,39 @@ async def read_error(dut):
     assert not bench.port0.bursts and not bench.port1.bursts, "job end before its bursts returned"
 
 
+@cocotb.test()
+async def failed_slot_after_empty_job(dut):
+    """A failed translation left at the issue pointer is skipped by the next job of its context."""
+    bench = Bench(dut, seed=83)
+    await bench.start()
+    failing = Job(ctx=0, job=1, start=16 * 3 + 2, end=16 * 3 + 9, head_dim=64, page_tokens=16, pages={}, seq=14)
+    empty = Job(ctx=0, job=2, start=40, end=40, head_dim=64, page_tokens=16, pages={}, seq=14)
+    single = Job(ctx=0, job=3, start=19, end=20, head_dim=64, page_tokens=16, pages={}, seq=14)
+    pages = random_pages(bench.rng, range(8))
+    for job in [failing, empty, single]:
+        job.pages = pages
+    bench.walker.invalid.add((failing.seq, 3))
+
+    # Run three jobs one after another on context 0, so its generation bit returns to that of the failed job
+    for number, job in enumerate([failing, empty, single]):
+        bench.dispatch(job)
+        try:
+            await bench.run_until(lambda: bench.ends(bench.sink_k) == number + 1 and bench.ends(bench.sink_v) == number + 1, 3000)
+        except AssertionError:
+            raise AssertionError(f"job {job.job} on context 0 got no job end on both ports") from None
+        dut.ctx0_valid.value = 0
+        await bench.run(2)
+    await bench.run_until(lambda: bench.walker.released == bench.walker.handed, 300)
+
+    # Expect only the job ends of the first two jobs and the one block of the third
+    expected_k = [("end", 0), ("end", 0)] + single.expected(0)
+    expected_v = [("end", 0), ("end", 0)] + single.expected(1)
+    dut._log.info("failed slot: events %s, %d K beats", bench.events, len(bench.sink_k.beats))
+    compare(bench.sink_k.beats, expected_k, "K")
+    compare(bench.sink_v.beats, expected_v, "V")
+    assert bench.events == [(1, 4)], f"expected one invalid-translation error for job 1, got {bench.events}"
+
+
 # Pytest entry
 
 
