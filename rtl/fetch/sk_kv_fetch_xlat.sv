@@ -36,6 +36,7 @@ module sk_kv_fetch_xlat
   logic           [  TRANSLATIONS-1:0] used;
   logic           [  TRANSLATIONS-1:0] counted;
   logic           [  TRANSLATIONS-1:0] spent;
+  logic           [  TRANSLATIONS-1:0] orphan;
   logic           [  TRANSLATIONS-1:0] finished          [       PORTS];
   logic                                full;
 
@@ -83,7 +84,8 @@ module sk_kv_fetch_xlat
   // Summarize slots
   always_comb begin
     for (int index = 0; index < TRANSLATIONS; index++) begin
-      alive[index] = !dead[slot[index].ctx] && slot[index].gen == gen[slot[index].ctx];
+      alive[index] = !orphan[index] && !dead[slot[index].ctx] &&
+          slot[index].gen == gen[slot[index].ctx];
       need[index] = used[index] && state[index] == XLAT_NEED && alive[index];
       usable[index] = used[index] && counted[index] && state[index] == XLAT_READY &&
           entry_epoch[index] == xlat.epoch;
@@ -302,6 +304,18 @@ module sk_kv_fetch_xlat
         end else if ((releasing && stale[index]) || split[index]) begin
           state[index] <= XLAT_NEED;
         end
+      end
+    end
+
+    // Keep a slot of a dead job dead. The generation bit of a context repeats every second job,
+    // so a later job of the context would otherwise take the slot and its answer for its own.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        orphan[index] <= 1'b0;
+      end else if (allocating) begin
+        orphan[index] <= 1'b0;
+      end else if (used[index] && !alive[index]) begin
+        orphan[index] <= 1'b1;
       end
     end
 

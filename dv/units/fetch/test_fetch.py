@@ -921,6 +921,46 @@ async def failed_slot_after_empty_job(dut):
     assert bench.events == [(1, 4)], f"expected one invalid-translation error for job 1, got {bench.events}"
 
 
+@cocotb.test()
+async def late_error_answer_of_dead_job(dut):
+    """A translation error that returns after its job ended must not fail a later job of the context."""
+    bench = Bench(dut, seed=91)
+    await bench.start()
+    failing = Job(ctx=0, job=1, start=0, end=16 * 4, head_dim=64, page_tokens=16, pages={}, seq=15)
+    empty = Job(ctx=0, job=2, start=40, end=40, head_dim=64, page_tokens=16, pages={}, seq=15)
+    later = Job(ctx=0, job=3, start=16 * 5 + 2, end=16 * 5 + 6, head_dim=64, page_tokens=16, pages={}, seq=15)
+    pages = random_pages(bench.rng, range(8))
+    for job in [failing, empty, later]:
+        job.pages = pages
+    bench.walker.invalid.add((15, 0))
+    bench.walker.invalid.add((15, 1))
+
+    # Hold the answer of block 1 until the later job is dispatched
+    held = 10**9
+    bench.dispatch(failing)
+    await bench.run_until(lambda: any(key == (15, 1) for _, key in bench.walker.pending), 2000)
+    bench.walker.pending = [(held if key == (15, 1) else due, key) for due, key in bench.walker.pending]
+
+    # Let the failed job and an empty job pass through context 0, then dispatch the later job
+    for number, job in enumerate([failing, empty]):
+        await bench.run_until(lambda: bench.ends(bench.sink_k) == number + 1 and bench.ends(bench.sink_v) == number + 1, 3000)
+        dut.ctx0_valid.value = 0
+        await bench.run(2)
+        if job is failing:
+            bench.dispatch(empty)
+    bench.dispatch(later)
+    await bench.run(30)
+
+    # Release the held answers behind which the later job waits
+    bench.walker.pending = [(bench.cycle + 1 if due == held else due, key) for due, key in bench.walker.pending]
+    await bench.run_until(lambda: bench.ends(bench.sink_k) == 3 and bench.ends(bench.sink_v) == 3, 3000)
+    await bench.run_until(lambda: bench.walker.released == bench.walker.handed, 300)
+    dut._log.info("late answer: events %s, %d K beats", bench.events, len(bench.sink_k.beats))
+    assert bench.events == [(1, 4)], f"the later job was failed by an answer of the dead job: {bench.events}"
+    compare(bench.sink_k.beats, [("end", 0), ("end", 0)] + later.expected(0), "K")
+    compare(bench.sink_v.beats, [("end", 0), ("end", 0)] + later.expected(1), "V")
+
+
 # Pytest entry
 
 
