@@ -358,7 +358,7 @@ Score array
 
 The K tile buffer is one 1R1W RAM with two halves. Its fill control ``sk_tile_fill`` is the same module that the value array uses for V. A tile opens in the free half and is written slice by slice as elements arrive. A job end inside a tile closes it early, so a killed job whose decoder stopped mid-tile still drains. The fill control records per half the tile's first position, its out-of-range tokens and the beat count at which slice 0 is complete. The sequencer starts slice s of a tile once token 15 has written it (after ``15 * D/32 + s + 1`` beats) or once the tile is closed. Processing therefore overlaps the tail of the tile's arrival. It then issues one token slice per cycle in the order row group, slice, token.
 
-For each slice step, the Q loader reads the ``ROWS_PAR`` row slices of the group one per cycle into a shadow register ahead of time, with zeros for rows beyond R. The K slice read from the RAM is registered once per row, so the RAM output drives ``ROWS_PAR`` registers rather than every multiplier. Yosys merges flops with equal inputs, so these copies, their valids and the per-row copies of the accumulator token are written in ``always_ff`` blocks that carry ``(* keep *)``. A register array that Yosys reads as a memory loses the attribute, so each K copy is a plain register of its row. The attribute does not stop Yosys from merging equal bits inside one register, so the one-bit valids ``k_valid``, ``k_row_valid`` and ``q_load_row``, which are written as vectors, still end up as one flop each in the synthesized netlist. The shadow is copied into the active Q registers of each row one cycle after the slice starts, in step with the first K copy. Each row has 32 ``sk_bf16_mul`` cells and a 32-input ``sk_fp32_add_tree``, and an ``sk_fp32_add`` accumulates the slice sums into 16 FP32 registers per row, one per token. The old sum is read into a register one cycle before the add. The first slice adds -0, which returns its sum exactly. The data registers of the array load only with their valid, so an idle array holds its values and synthesis can gate their clocks.
+For each slice step, the Q loader reads the ``ROWS_PAR`` row slices of the group one per cycle into a shadow register ahead of time, with zeros for rows beyond R. The K slice read from the RAM is registered once per row, so the RAM output drives ``ROWS_PAR`` registers rather than every multiplier. Yosys merges flops with equal inputs, so these copies, their valids and the per-row copies of the accumulator token are written in ``always_ff`` blocks that carry ``(* keep *)``. A register array that Yosys reads as a memory loses the attribute, so each K copy is a plain register of its row. The attribute does not stop Yosys from merging equal bits inside one register, so each row's one-bit valids ``k_valid``, ``k_row_valid`` and ``q_load_row`` are written in an ``always_ff`` of their own in a generate loop. The default ``sk_top`` netlist keeps all 24 of these flops. The shadow is copied into the active Q registers of each row one cycle after the slice starts, in step with the first K copy. Each row has 32 ``sk_bf16_mul`` cells and a 32-input ``sk_fp32_add_tree``, and an ``sk_fp32_add`` accumulates the slice sums into 16 FP32 registers per row, one per token. The old sum is read into a register one cycle before the add. The first slice adds -0, which returns its sum exactly. The data registers of the array load only with their valid, so an idle array holds its values and synthesis can gate their clocks.
 
 When the last slice of a group starts, a drain command is queued. It waits 15 cycles until the accumulator of token 0 is final, then reads the 16 tokens one per cycle into a register, multiplies by ``score_c`` and applies the range, causal and window masks per row. Query token ``u`` of each row is stepped by a counter per lane instead of a divide by the group size. The drain owns two tile credits towards the softmax and spends one at the first group of each tile. The first slice of the next group may overwrite the accumulators only once the pending drain is sure to start.
 
@@ -418,11 +418,11 @@ Value array
 
 ``sk_value_array`` contains the V tile fill control ``sk_tile_fill``, the V tile banks ``sk_value_vbuf``, the P row buffer ``sk_value_pbuf``, the mask builder ``sk_value_mask`` and the products and update ``sk_value_mac``.
 
-The V tile buffer has two halves like the K buffer, the same fill control and the same start rule per slice. It transposes as it stores. Dim pair j of token t is kept in bank ``(t + j) mod 16`` of 16 1R1W banks. A beat thus writes each bank once, and a read of pair j finds all 16 tokens at one address. A read returns two cycles later, rotated into token order and registered once per row of the array. The copies carry ``(* keep *)`` for the same reason as the K copies of the score array, and the vector of read flags that enables them is merged into one flop in the same way as the score-array valids.
+The V tile buffer has two halves like the K buffer, the same fill control and the same start rule per slice. It transposes as it stores. Dim pair j of token t is kept in bank ``(t + j) mod 16`` of 16 1R1W banks. A beat thus writes each bank once, and a read of pair j finds all 16 tokens at one address. A read returns two cycles later, rotated into token order and registered once per row of the array. The copies carry ``(* keep *)`` for the same reason as the K copies of the score array, and each copy's read flag ``read_done`` is a register of its own, so all eight survive synthesis.
 
 The P row buffer collects the ``ROWS_PAR`` rows of a group in a shadow while the previous group runs, and loads it into the active registers at the group start. Lanes beyond R take P = +0, alpha = +0 and a zero old O. The query token of each row is counted from the row order, without a divider. The mask builder computes the range, causal and window masks of all rows and tokens at the group start, and a masked token's product is forced to +0 whatever its V holds.
 
-The array issues one dim pair per cycle. Each issue reads the V pair of all 16 tokens, forms ``ROWS_PAR`` x 2 x 16 ``sk_bf16_mul`` products with a P16 first operand, sums each row and dim with a 16-input tree, reads the old O word, computes ``(o_zero ? +0 : alpha * O) + tile sum`` and writes it back. Issues keep O address bit 0 equal to a free-running cycle phase, and the read-to-write distance is odd (7 cycles), so a read and a write in one cycle always fall in different banks. A stall of an odd number of cycles costs one extra cycle to realign the phase. As in the score array, the data registers and the stage tags load only with their valid. The product valid is formed one stage early and registered once per row and dim, so each copy drives the 16 multipliers of one tree straight from a flop. Yosys merges half of these 16 equal bits, so in the synthesized netlist each of the remaining eight flops drives 32 multipliers.
+The array issues one dim pair per cycle. Each issue reads the V pair of all 16 tokens, forms ``ROWS_PAR`` x 2 x 16 ``sk_bf16_mul`` products with a P16 first operand, sums each row and dim with a 16-input tree, reads the old O word, computes ``(o_zero ? +0 : alpha * O) + tile sum`` and writes it back. Issues keep O address bit 0 equal to a free-running cycle phase, and the read-to-write distance is odd (7 cycles), so a read and a write in one cycle always fall in different banks. A stall of an odd number of cycles costs one extra cycle to realign the phase. As in the score array, the data registers and the stage tags load only with their valid. The product valid is formed one stage early and registered once per row and dim, so each copy drives the 16 multipliers of one tree straight from a flop. Each of the 16 copies is written in its own ``always_ff``, so Yosys keeps all of them and each drives the 16 multipliers of one tree.
 
 When a job is killed, its two decoders may stop at different tiles. At the job end the array therefore drops P rows that have no V tile and a V tile that has no P rows, so the two streams leave the job together. After the job end has passed the pipeline, the context goes into a 2-entry ``done`` FIFO.
 
