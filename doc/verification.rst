@@ -119,7 +119,7 @@ Expected statuses follow from the stimulus. A job still queued when its slot is 
 
 An attention job without new rows that is aborted outside the abort replay phase is run again later, with its own Q and range and fresh output buffers, once its sequence has nothing held back. The replay is checked against the model, and when the slot has kept its generation, its status, outputs and LSE must equal the model's answer for the aborted run.
 
-The cycles field counts from dispatch to the record's write. Dispatch cannot be seen on the ports, so the mix brackets it. It comes after the first R beat of the burst that carried the descriptor, and before the job's first Q request (ARVALID of the first read of its Q buffer). The record's write starts with AWVALID of the record write and ends with its W beat. The field must therefore lie between the start of the record write less the Q request and the W beat less the descriptor beat. The interface specification gives no tolerance, and the mix allows 2 cycles at each end for where the block starts and stops counting (``CYCLES_SLACK``). A job without a Q read (a command, a rejected descriptor or a job aborted before dispatch) has only the upper bound, and it must report at least 1 unless it was aborted or its descriptor could not be read.
+The cycles field counts from dispatch until the record is handed to the write master. Neither end can be seen on the ports, so the mix brackets both. Dispatch comes after the first R beat of the burst that carried the descriptor, and before the job's first Q request (ARVALID of the first read of its Q buffer). The hand-over comes after the last write response of the job's output and LSE buffers, and before AWVALID of the record write. The field must therefore lie between the last output write response less the Q request and the record's AWVALID less the descriptor beat. The interface specification gives no tolerance, and the mix allows 2 cycles at each end for where the block starts and stops counting (``CYCLES_SLACK``). A job without a Q read or without an output write (a command, a rejected descriptor or a job aborted before dispatch) has only the upper bound, and it must report at least 1 unless it was aborted or its descriptor could not be read.
 
 The AXI memory fails the test on a read of a freed frame that is accepted after the write response of the invalidation's record, or that is still returning data at that point. Every freed frame is also filled with NaN and infinity patterns, so a late read that slipped through would change an output.
 
