@@ -10,7 +10,7 @@ import numpy as np
 from sk_model import EngineState, TranslationTracker, compress_page, register_map
 
 from .axi_mem import ReadPortConfig, WritePortConfig
-from .bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, OUTPUT_WRITE_ID, RECORD_WRITE_ID, Bench, build_params
+from .bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, RECORD_WRITE_ID, Bench, build_params
 from .coverage import BINS
 from .env import TopEnv
 from .host import (
@@ -1211,21 +1211,6 @@ class Mix:
             latest = min((txn.valid_cycle for txn in queries), default=None)
         return earliest, latest
 
-    def last_output_response(self, job, earliest, before):
-        """Cycle of the last write response to the job's output or LSE buffer, or None.
-
-        Each buffer is allocated for MAX_ROWS rows, so the ranges hold no other job's writes.
-        """
-        descriptor = job.descriptor
-        if not isinstance(descriptor, AttentionDescriptor):
-            return None
-        config = getattr(job, "slot_config", None) or self.bench.host.slots[descriptor.slot]
-        head_dim = config.head_dim
-        writes = self.bench.writes_of(descriptor.out_addr, 2 * MAX_ROWS * head_dim, ids={OUTPUT_WRITE_ID})
-        writes += self.bench.writes_of(descriptor.lse_addr, 4 * MAX_ROWS, ids={OUTPUT_WRITE_ID})
-        done = [txn.done_cycle for txn in writes if txn.issue_cycle >= earliest and txn.done_cycle is not None and txn.done_cycle <= before]
-        return max(done, default=None)
-
     def check_cycles(self, job, record):
         """Check the cycles field against the dispatch window and the record's own write on the bus."""
         self.index_bus_logs()
@@ -1243,17 +1228,13 @@ class Mix:
             return
 
         # Bound the count by the longest and the shortest span the bus allows
-        # The count stops when the record is handed to the write master, which comes after the
-        # last write response of the job and before the record's AWVALID.
-        handed_by = min(write.valid_cycle, write.first_cycle)
-        longest = handed_by - earliest + CYCLES_SLACK
+        longest = write.first_cycle - earliest + CYCLES_SLACK
         if record.cycles > longest:
-            self.problem(f"{job.label}: record cycles {record.cycles}, but at most {longest - CYCLES_SLACK} cycles passed from its descriptor data to the record's AWVALID")
-        responded = self.last_output_response(job, earliest, handed_by)
-        if latest is not None and responded is not None:
-            shortest = responded - latest - CYCLES_SLACK
+            self.problem(f"{job.label}: record cycles {record.cycles}, but at most {longest - CYCLES_SLACK} cycles passed from its descriptor data to the record's W beat")
+        if latest is not None:
+            shortest = min(write.valid_cycle, write.first_cycle) - latest - CYCLES_SLACK
             if record.cycles < shortest:
-                self.problem(f"{job.label}: record cycles {record.cycles}, but at least {shortest + CYCLES_SLACK} cycles passed from its Q request to its last output write response")
+                self.problem(f"{job.label}: record cycles {record.cycles}, but at least {shortest + CYCLES_SLACK} cycles passed from its Q request to its record write")
             self.counts["records with both cycle bounds"] += 1
         elif record.cycles == 0 and record.status != Status.ABORTED and job.record_tag != 0:
             self.problem(f"{job.label}: record cycles 0")
