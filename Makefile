@@ -52,6 +52,7 @@ SWEEP_SIM_JOBS ?= 2
 SEEDS ?= 10
 FIRST_SEED ?= 1
 REGRESS_BUILDS ?= default small
+REGRESS_JOBS ?= 2
 
 .PHONY: all lint lint-cells lint-builds lint-sweep lint-point elab elab-sweep elab-point elab-flat elab-hierarchy test test-builds test-small durations targets formal mutants model clean regress sweep coverage
 
@@ -214,7 +215,7 @@ regress:
 	@mkdir -p $(BUILD)/regress
 	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-2} \
 	  SK_REGRESS_SEEDS=$(SEEDS) SK_REGRESS_FIRST=$(FIRST_SEED) SK_REGRESS_BUILDS="$(REGRESS_BUILDS)" \
-	  $(PYTHON) -m pytest -q dv/tests/test_mix.py -k test_mix_regress -p no:cacheprovider -n 2 \
+	  $(PYTHON) -m pytest -q dv/tests/test_mix.py -k test_mix_regress -p no:cacheprovider -n $(REGRESS_JOBS) \
 	  --junitxml=$(BUILD)/regress/junit.xml || true
 	@$(PYTHON) -c "import sys, xml.etree.ElementTree as tree; \
 	cases = tree.parse('$(BUILD)/regress/junit.xml').getroot().iter('testcase'); \
