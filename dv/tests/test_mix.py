@@ -19,8 +19,12 @@ REGRESS_SCALE = 3
 
 @cocotb.test()
 async def mix(dut):
-    run = await Mix(dut).start()
-    await run.run()
+    run = Mix(dut)
+    try:
+        await run.start()
+        await run.run()
+    finally:
+        run.write_trace()
 
 
 def regress_cases():

@@ -1248,6 +1248,7 @@ class Mix:
         host = self.bench.host
         apb = self.env.apb
         await apb.write(REG_CTRL, 0)
+        self.log.info("CTRL.ENABLE cleared at cycle %d", self.env.cycle)
         await self.env.cycles(SETTLE_CYCLES)
         heads = [await host.refresh_head(queue) for queue in range(RING_COUNT)]
         cycles = await apb.read(REG_CYCLES)
@@ -1262,6 +1263,7 @@ class Mix:
         if counted != cycles:
             self.problem(f"CYCLES moved from {cycles} to {counted} with CTRL.ENABLE clear")
         await apb.write(REG_CTRL, CTRL_ENABLE)
+        self.log.info("CTRL.ENABLE set again at cycle %d", self.env.cycle)
         self.counts["enable toggles"] += 1
 
     # Completion ring
@@ -1731,6 +1733,17 @@ class Mix:
             await self.env.wait_irq(300)
         except AssertionError:
             pass
+
+    def write_trace(self, name="bus_trace.txt"):
+        """Write every AXI transaction, in order of its address handshake, when SK_MIX_TRACE is set."""
+        if os.environ.get("SK_MIX_TRACE", "0") in ("", "0") or self.env is None:
+            return
+        transactions = sorted((txn for port in self.env.mem.ports for txn in port.log), key=lambda txn: (txn.issue_cycle, txn.port))
+        with open(name, "w") as trace:
+            trace.write("port kind id addr beats valid issue first done resp\n")
+            for txn in transactions:
+                trace.write(f"{txn.port} {txn.kind} {txn.id} 0x{txn.addr:x} {txn.length} {txn.valid_cycle} {txn.issue_cycle} {txn.first_cycle} {txn.done_cycle} {txn.resp}\n")
+        print(f"mix: {len(transactions)} bus transactions written to {name}", flush=True)
 
     def report(self):
         statuses = Counter(job.record.status_name.lower() for job in self.bench.jobs.values() if job.record is not None)
