@@ -622,6 +622,9 @@ class Mix:
             if job.record.status != Status.SUCCESS and job.model_status == Status.SUCCESS and job not in stream.repairs:
                 stream.repairs.append(job)
 
+        # Repeat in position order, because a repeat that an abort cut short is found after the repeats still waiting
+        stream.repairs.sort(key=lambda job: job.descriptor.qpos0)
+
     # Copy and compress
 
     def full_block(self, stream, formats):
