@@ -1142,7 +1142,12 @@ class Mix:
             if job.record is None or not await self.room(stream.ring):
                 return
             self.env.mem.remove_error(fault.error)
-            reads = [txn for txn in self.env.mem.r0.log if txn.id == CONTROL_READ_ID and txn.overlaps(line_address, line_address + LINE_BYTES)]
+            # Leave out reads from before the warming decode, because an earlier fault on the same line has its own failed read
+            reads = [
+                txn
+                for txn in self.env.mem.r0.log
+                if txn.id == CONTROL_READ_ID and txn.overlaps(line_address, line_address + LINE_BYTES) and txn.issue_cycle >= fault.warm.submitted
+            ]
             self.log.info("%s: reads of table line %d: %s, invalidation record at cycle %d", stream.name, fault.line, ", ".join(f"cycle {txn.issue_cycle} resp {txn.resp}" for txn in reads), fault.since)
             if job.record.status == Status.BUS_ERROR:
                 failed = [txn for txn in reads if txn.resp != 0]
