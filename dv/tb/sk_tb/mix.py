@@ -10,7 +10,7 @@ import numpy as np
 from sk_model import EngineState, TranslationTracker, compress_page, register_map
 
 from .axi_mem import ReadPortConfig, WritePortConfig
-from .bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, RECORD_WRITE_ID, Bench, build_params
+from .bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, OUTPUT_WRITE_ID, RECORD_WRITE_ID, Bench, build_params
 from .coverage import BINS
 from .env import TopEnv
 from .host import (
@@ -1219,6 +1219,17 @@ class Mix:
             latest = min((txn.valid_cycle for txn in queries), default=None)
         return earliest, latest
 
+    def job_writes(self, job, since):
+        """Output, LSE and append write bursts of an attention job, issued from since on and answered."""
+        descriptor = job.descriptor
+        config = job.slot_config
+        rows = config.group * descriptor.qtok
+        writes = self.bench.writes_of(descriptor.out_addr, 2 * rows * config.head_dim, ids={OUTPUT_WRITE_ID})
+        writes += self.bench.writes_of(descriptor.lse_addr, 4 * rows, ids={OUTPUT_WRITE_ID})
+        if descriptor.new_rows and job.stream is not None:
+            writes += self.bench.append_writes(job.stream.seq, descriptor.qpos0, descriptor.new_rows)
+        return [txn for txn in writes if txn.issue_cycle >= since and txn.done_cycle is not None]
+
     def check_cycles(self, job, record):
         """Check the cycles field against the dispatch window and the record's own write on the bus."""
         self.index_bus_logs()
@@ -1239,11 +1250,14 @@ class Mix:
         longest = write.first_cycle - earliest + CYCLES_SLACK
         if record.cycles > longest:
             self.problem(f"{job.label}: record cycles {record.cycles}, but at most {longest - CYCLES_SLACK} cycles passed from its descriptor data to the record's W beat")
+        # End the shortest span at the job's last write response, because the count stops when the record is handed to the write master and leaves out its wait for the write channel
         if latest is not None:
-            shortest = min(write.valid_cycle, write.first_cycle) - latest - CYCLES_SLACK
-            if record.cycles < shortest:
-                self.problem(f"{job.label}: record cycles {record.cycles}, but at least {shortest + CYCLES_SLACK} cycles passed from its Q request to its record write")
-            self.counts["records with both cycle bounds"] += 1
+            responses = [txn.done_cycle for txn in self.job_writes(job, earliest)]
+            if responses:
+                shortest = max(responses) - latest - CYCLES_SLACK
+                if record.cycles < shortest:
+                    self.problem(f"{job.label}: record cycles {record.cycles}, but at least {shortest + CYCLES_SLACK} cycles passed from its Q request to its last write response")
+                self.counts["records with both cycle bounds"] += 1
         elif record.cycles == 0 and record.status != Status.ABORTED and job.record_tag != 0:
             self.problem(f"{job.label}: record cycles 0")
 
