@@ -138,6 +138,43 @@ CI runs seeds 1 and 2 on the default and the smallest build, four pytest items. 
 Results
 ~~~~~~~
 
+``make regress SEEDS=20 REGRESS_JOBS=3`` ran on 2026-12-21 from 08:50 to 10:26 UTC on 97c093b, which has the design RTL, checkers and testbench of 0d292bf and changes only the Makefile's ``regress`` target. The 40 items took 95 minutes, including the Verilator builds of both designs (11 minutes each, during which the other pytest workers waited for them), on an 8-core machine shared with synthesis, coverage and other simulation runs (load average 18 to 22). The wall time of an item is the simulator's real time from the cocotb summary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Steps per seed
+     - Passed
+     - Failed
+     - Wall time per item
+   * - default
+     - 180
+     - 18
+     - seeds 16 and 19
+     - 228 to 1,002 s
+   * - smallest
+     - 90
+     - 18
+     - seeds 9 and 18
+     - 71 to 259 s
+
+
+All four failures were faults of the testbench. In default seed 19 an abort cut short the repeats of two appending steps on an FP8 sequence while the repeats of two later steps still waited. The mix then ran the later repeats first, so their decodes read rows 139 to 148 before these were written again and gave NaN where the model had the rows. Since 8b6450e the repeats of a sequence run in position order. In smallest seed 9 the table line fault ran twice on line 0 of the same sequence, and the check of the second one took the failed read of the first for its own and reported it as issued before the invalidation's record. Since b6c3db8 the check looks only at the reads from the fault's own warming decode on. Both seeds pass on these fixes.
+
+Default seed 16 and smallest seed 18 failed on a bound of the record's cycles field that the interface specification no longer gives. The specification was changed in 888890f while the regression ran, and it now ends the count when the completion writer hands the record to the write master, after the job's last write response, without the record's wait for the write channel. In both seeds the cycles field of an attention record was 15 and 5 cycles below the span from the job's Q request to its record's AWVALID, which the mix used as its lower bound. The bus trace (``SK_MIX_TRACE=1`` writes every AXI transaction of a run to ``bus_trace.txt`` in its run folder) shows the record's AW 29 and 19 cycles after the job's last write response, behind copy and append bursts, where records otherwise follow 7 cycles after it. Since 14fe28f the lower bound ends at the job's last output, LSE or append write response. Both seeds pass on it. The directed case ``record_cycles_behind_other_writes`` in ``dv/tests/test_mix_cases.py`` runs twelve decodes while copies and appends keep the write port busy, checks every cycles field against the same bounds, and fails unless a record waited at least 20 cycles for its AW. It passed on the RTL of 0d292bf, where six records waited 71 to 124 cycles. It runs on the default build only, because on the smallest build the decodes finish after the other writes have gone (no record waited more than 18 cycles there).
+
+Default seed 7, which stalled with ring 3 on the RTL of a61919e (below), passed with 147 descriptors in 152,107 cycles. Its stimulus differs from that run because the testbench has changed since. Its ring 3 holds the sequence whose second block-table line always fails, and the single-token job on it at ring index 5 completed with success. Default seeds 9 and 12 passed as well.
+
+The failing items were run again on their own with the builds of the regression (``SK_KEEP_BUILD=1``) and the bus trace. Default seed 19 (189 descriptors) and smallest seed 9 (127 descriptors) passed with the fixes of 8b6450e and b6c3db8, and default seed 16 (172 descriptors) and smallest seed 18 (134 descriptors) passed with the lower bound of 14fe28f as well. The four CI items passed with the fixes of 8b6450e and b6c3db8 on the same builds (``python3 -m pytest dv/tests/test_mix.py -k "test_mix and not regress" -n 3``, 289 s).
+
+Main moved on to 6cd04ef during the run, with the fetch fix of 727dd84 among other RTL changes. On its RTL, with the testbench changes above, default seeds 7 (139 descriptors in 148,181 cycles), 16 (211 descriptors) and 19 (189 descriptors) passed, and so did ``record_cycles_behind_other_writes`` (longest record wait 124 cycles).
+
+Not run: the 36 passing regression items on the testbench fixes, which change the stimulus only where repeats were out of order, and the smallest build on the RTL of 6cd04ef.
+
+Earlier runs
+~~~~~~~~~~~~
+
 Every run below used the design RTL of a61919e with the bound checkers as they were before 2e953a8, which added the walker property checker, on 2026-12-21, except the last row of the first table, which used the RTL and checkers of 7859f00 with the walker fix of 9033c24. The machine was shared with other runs (load average 11 to 20 on 8 cores). CPU time is the user time of the pytest process and its simulator, which is about what an item takes on an idle machine.
 
 .. list-table::
@@ -200,8 +237,6 @@ Every item is therefore near or below the aim of about 120 s on an idle machine.
 Of the five regression failures, three were faults of the testbench. An append write error armed on a page that an earlier open job still appended into took that job's write (default seed 3). A replay of an aborted job was compared with the model's first answer when the replay itself had been made stale by a slot rewrite (smallest seed 4). Both are fixed in 56753cf, and both seeds pass on it (the five failing items run again with ``SK_KEEP_BUILD=1`` on the same builds). In default seed 6 the replays of three aborted jobs on an FP8 sequence differed from the model's answer for their first run, while each matched the model at its replay. A repeated append can quantize its rows with the scales of another slot, which changes the stored rows, so since 8a2c077 a replay on an FP8 sequence is compared with the model at its replay only. Seed 6 passes on that change.
 
 The other two are faults of the design. In ``default-seed2`` (CI) and in regression seed 7 on the smallest build, the decode of the table line fault completed with success. The engine read the line, got SLVERR, read it again and used the second answer, while the interface specification makes an error response an error of the job. An invalidation of another sequence had marked the walk stale while its line read was in flight, and a stale walk was walked again whatever its response. 9033c24 fixes the walker, and ``default-seed2`` passes on it, so it is no longer listed in ``dv/known_issues.txt``. The other seeds that met the fault gave bus error as specified. In regression seed 7 on the default build the engine stopped dispatching attention jobs at about cycle 105,000. No AXI transaction was open, and the cycle watchdog stopped the run at cycle 156,032 with CTRL.ENABLE set, STATUS.IDLE clear and ring 3 at HEAD 6 and TAIL 11 with STATUS 0. Since 797bc40 the watchdog message gives CTRL, STATUS, CRING_TAIL and every ring's HEAD, TAIL and STATUS, read after 20,000 cycles without AXI progress. The fault is in the issue engines of the fetch unit (``sk_kv_fetch_issue``). The check step of a failed or killed job went to the job end without passing the job's slots in the translation table, and an empty job passes none either. A leftover slot was skipped only by the next job that did not own it, and the owner of a slot is told by its context and one generation bit, which repeats every second job of the context. In seed 7 a job of context 1 failed with bus error on the block-table line that always answers SLVERR, an empty job of context 1 and an empty job of context 0 followed, and the next job of context 1 (descriptor 1 of ring 1) took the failed slot for its own and waited for a usable translation for ever. Both planes stopped there, so descriptor 5 of ring 3, dispatched into context 0 behind it, never ran either. The watchdog message lists only four open jobs, which is why it named ring 3 alone. With the testbench of 0d292bf the item stalls in the same place on the RTL of a61919e and of 2e953a8 and passes on the RTL of 9033c24 and of 0d292bf. The fetch unit is the same in all four. The walker fix of 9033c24 removes one table line read at cycle 58,741, and the run then takes another path that does not meet the fault. 34d2d34 makes the check step of a dead job pass every slot of its context before the job end. The same generation bit let a slot whose translation answer was still out when its job ended come alive again for a later job of the context, and an error answer then failed that job. 727dd84 keeps such a slot dead until it is allocated again (fetch unit case ``late_error_answer_of_dead_job``, not reproduced at the top level). ``test_stall_cases.py`` (``failed_translation_then_empty_job``) and the fetch unit case ``failed_slot_after_empty_job`` hang on the RTL of a61919e and of 0d292bf and pass on 34d2d34, and regression seed 7 on the default build passes on 34d2d34 and on 727dd84 (147 descriptors in 152,186 cycles, 141 matched the model, no mismatch). On the RTL of a61919e with the testbench of 797bc40, smallest seed 7 still fails on the table line fault.
-
-Not run: ``make regress SEEDS=20``, and the default build's mix items on the walker fix of 9033c24 and the bound checkers of 2e953a8, apart from ``default-seed2``.
 
 Earlier runs of the testbench of 2fea556 and 93bf249 found two faults of the testbench (a migration copy retried before the repeat of the append that an abort had cut short, and a poison fill of a frame with an append into it still open), a third one in the handling of a one-shot append write error across the reset (fixed in 8ab4399), and the design fault in the ring's abort walk fixed in a5396d3, which left STATUS.ABORTING set after every job of the abort had completed.
 
