@@ -119,7 +119,7 @@ Expected statuses follow from the stimulus. A job still queued when its slot is 
 
 An attention job without new rows that is aborted outside the abort replay phase is run again later, with its own Q and range and fresh output buffers, once its sequence has nothing held back. The replay is checked against the model, and when the slot has kept its generation, its status, outputs and LSE must equal the model's answer for the aborted run.
 
-The cycles field counts from dispatch until the record is handed to the write master. Neither end can be seen on the ports, so the mix brackets both. Dispatch comes after the first R beat of the burst that carried the descriptor, and before the job's first Q request (ARVALID of the first read of its Q buffer). The hand-over comes after the last write response of the job's output and LSE buffers, and before AWVALID of the record write. The field must therefore lie between the last output write response less the Q request and the record's AWVALID less the descriptor beat. The interface specification gives no tolerance, and the mix allows 2 cycles at each end for where the block starts and stops counting (``CYCLES_SLACK``). A job without a Q read or without an output write (a command, a rejected descriptor or a job aborted before dispatch) has only the upper bound, and it must report at least 1 unless it was aborted or its descriptor could not be read.
+The cycles field counts from dispatch until the record is handed to the write master. Neither end can be seen on the ports, so the mix brackets both. Dispatch comes after the first R beat of the burst that carried the descriptor, and before the job's first Q request (ARVALID of the first read of its Q buffer). The hand-over comes after the last write response of the job's output, LSE and append writes, and before AWVALID of the record write. The field must therefore lie between the last write response less the Q request and the record's AWVALID less the descriptor beat. The interface specification gives no tolerance, and the mix allows 2 cycles at each end for where the block starts and stops counting (``CYCLES_SLACK``). A job without a Q read or without a write (a command, a rejected descriptor or a job aborted before dispatch) has only the upper bound, and it must report at least 1 unless it was aborted or its descriptor could not be read.
 
 The AXI memory fails the test on a read of a freed frame that is accepted after the write response of the invalidation's record, or that is still returning data at that point. Every freed frame is also filled with NaN and infinity patterns, so a late read that slipped through would change an output.
 
@@ -138,7 +138,7 @@ CI runs seeds 1 and 2 on the default and the smallest build, four pytest items. 
 Results
 ~~~~~~~
 
-``make regress SEEDS=20 REGRESS_JOBS=3`` ran on 2026-12-21 from 08:50 to 10:26 UTC on 97c093b, which has the design RTL, checkers and testbench of 0d292bf and changes only the Makefile's ``regress`` target. The 40 items took 95 minutes, including the Verilator builds of both designs (11 minutes each, during which the other pytest workers waited for them), on an 8-core machine shared with synthesis, coverage and other simulation runs (load average 18 to 22). The wall time of an item is the simulator's real time from the cocotb summary.
+``make regress SEEDS=20 REGRESS_JOBS=3`` ran on 2026-12-21 from 08:50 to 10:26 UTC on the design RTL, checkers and testbench of 0d292bf, with the ``REGRESS_JOBS`` variable of 2572e0d added to the Makefile. The 40 items took 95 minutes, including the Verilator builds of both designs (11 minutes each, during which the other pytest workers waited for them), on an 8-core machine shared with synthesis, coverage and other simulation runs (load average 18 to 22). The wall time of an item is the simulator's real time from the cocotb summary.
 
 .. list-table::
    :header-rows: 1
@@ -160,13 +160,13 @@ Results
      - 71 to 259 s
 
 
-All four failures were faults of the testbench. In default seed 19 an abort cut short the repeats of two appending steps on an FP8 sequence while the repeats of two later steps still waited. The mix then ran the later repeats first, so their decodes read rows 139 to 148 before these were written again and gave NaN where the model had the rows. Since 8b6450e the repeats of a sequence run in position order. In smallest seed 9 the table line fault ran twice on line 0 of the same sequence, and the check of the second one took the failed read of the first for its own and reported it as issued before the invalidation's record. Since b6c3db8 the check looks only at the reads from the fault's own warming decode on. Both seeds pass on these fixes.
+All four failures were faults of the testbench. In default seed 19 an abort cut short the repeats of two appending steps on an FP8 sequence while the repeats of two later steps still waited. The mix then ran the later repeats first, so their decodes read rows 139 to 148 before these were written again and gave NaN where the model had the rows. Since 5b8a3ab the repeats of a sequence run in position order. In smallest seed 9 the table line fault ran twice on line 0 of the same sequence, and the check of the second one took the failed read of the first for its own and reported it as issued before the invalidation's record. Since 8c015e2 the check looks only at the reads from the fault's own warming decode on. Both seeds pass on these fixes.
 
-Default seed 16 and smallest seed 18 failed on a bound of the record's cycles field that the interface specification no longer gives. The specification was changed in 888890f while the regression ran, and it now ends the count when the completion writer hands the record to the write master, after the job's last write response, without the record's wait for the write channel. In both seeds the cycles field of an attention record was 15 and 5 cycles below the span from the job's Q request to its record's AWVALID, which the mix used as its lower bound. The bus trace (``SK_MIX_TRACE=1`` writes every AXI transaction of a run to ``bus_trace.txt`` in its run folder) shows the record's AW 29 and 19 cycles after the job's last write response, behind copy and append bursts, where records otherwise follow 7 cycles after it. Since 14fe28f the lower bound ends at the job's last output, LSE or append write response. Both seeds pass on it. The directed case ``record_cycles_behind_other_writes`` in ``dv/tests/test_mix_cases.py`` runs twelve decodes while copies and appends keep the write port busy, checks every cycles field against the same bounds, and fails unless a record waited at least 20 cycles for its AW. It passed on the RTL of 0d292bf, where six records waited 71 to 124 cycles. It runs on the default build only, because on the smallest build the decodes finish after the other writes have gone (no record waited more than 18 cycles there).
+Default seed 16 and smallest seed 18 failed on a bound of the record's cycles field that the interface specification no longer gives. The specification was changed in 888890f while the regression ran, and it now ends the count when the completion writer hands the record to the write master, after the job's last write response, without the record's wait for the write channel. In both seeds the cycles field of an attention record was 15 and 5 cycles below the span from the job's Q request to its record's AWVALID, which the mix used as its lower bound. The bus trace (``SK_MIX_TRACE=1`` writes every AXI transaction of a run to ``bus_trace.txt`` in its run folder) shows the record's AW 29 and 19 cycles after the job's last write response, behind copy and append bursts, where records otherwise follow 7 cycles after it. Since 5f824b5 the lower bound ends at the job's last output, LSE or append write response. Both seeds pass on it. The directed case ``record_cycles_behind_other_writes`` in ``dv/tests/test_mix_cases.py`` runs twelve decodes while copies and appends keep the write port busy, checks every cycles field against the same bounds, and fails unless a record waited at least 20 cycles for its AW. It passed on the RTL of 0d292bf, where six records waited 71 to 124 cycles. It runs on the default build only, because on the smallest build the decodes finish after the other writes have gone (no record waited more than 18 cycles there).
 
 Default seed 7, which stalled with ring 3 on the RTL of a61919e (below), passed with 147 descriptors in 152,107 cycles. Its stimulus differs from that run because the testbench has changed since. Its ring 3 holds the sequence whose second block-table line always fails, and the single-token job on it at ring index 5 completed with success. Default seeds 9 and 12 passed as well.
 
-The failing items were run again on their own with the builds of the regression (``SK_KEEP_BUILD=1``) and the bus trace. Default seed 19 (189 descriptors) and smallest seed 9 (127 descriptors) passed with the fixes of 8b6450e and b6c3db8, and default seed 16 (172 descriptors) and smallest seed 18 (134 descriptors) passed with the lower bound of 14fe28f as well. The four CI items passed with the fixes of 8b6450e and b6c3db8 on the same builds (``python3 -m pytest dv/tests/test_mix.py -k "test_mix and not regress" -n 3``, 289 s).
+The failing items were run again on their own with the builds of the regression (``SK_KEEP_BUILD=1``) and the bus trace. Default seed 19 (189 descriptors) and smallest seed 9 (127 descriptors) passed with the fixes of 5b8a3ab and 8c015e2, and default seed 16 (172 descriptors) and smallest seed 18 (134 descriptors) passed with the lower bound of 5f824b5 as well. The four CI items passed with the fixes of 5b8a3ab and 8c015e2 on the same builds (``python3 -m pytest dv/tests/test_mix.py -k "test_mix and not regress" -n 3``, 289 s).
 
 Main moved on to 6cd04ef during the run, with the fetch fix of 727dd84 among other RTL changes. On its RTL, with the testbench changes above, default seeds 7 (139 descriptors in 148,181 cycles), 16 (211 descriptors) and 19 (189 descriptors) passed, and so did ``record_cycles_behind_other_writes`` (longest record wait 124 cycles).
 

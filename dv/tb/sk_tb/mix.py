@@ -1247,9 +1247,10 @@ class Mix:
             return
 
         # Bound the count by the longest and the shortest span the bus allows
-        longest = write.first_cycle - earliest + CYCLES_SLACK
+        # End the longest span at the record's AWVALID, because the record is handed to the write master before it
+        longest = min(write.valid_cycle, write.first_cycle) - earliest + CYCLES_SLACK
         if record.cycles > longest:
-            self.problem(f"{job.label}: record cycles {record.cycles}, but at most {longest - CYCLES_SLACK} cycles passed from its descriptor data to the record's W beat")
+            self.problem(f"{job.label}: record cycles {record.cycles}, but at most {longest - CYCLES_SLACK} cycles passed from its descriptor data to the record's AWVALID")
         # End the shortest span at the job's last write response, because the count stops when the record is handed to the write master and leaves out its wait for the write channel
         if latest is not None:
             responses = [txn.done_cycle for txn in self.job_writes(job, earliest)]
