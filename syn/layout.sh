@@ -67,11 +67,68 @@ if [ -n "${LAYOUT_NETLIST:-}" ]; then
 fi
 
 started=$(date +%s)
-if ! (cd "$work" && make "${flow_args[@]}" "$target") >"$work/flow.log" 2>&1; then
-  echo "layout: $name failed in the flow after $(($(date +%s) - started)) s, see $work/flow.log" >&2
-  tail -n 20 "$work/flow.log" >&2
+run_flow() {
+  if ! (cd "$work" && make "${flow_args[@]}" "$@") >>"$work/flow.log" 2>&1; then
+    echo "layout: $name failed in the flow after $(($(date +%s) - started)) s, see $work/flow.log" >&2
+    tail -n 20 "$work/flow.log" >&2
+    exit 1
+  fi
+}
+
+# Synthesize first, because the die is sized from the netlist
+: >"$work/flow.log"
+run_flow synth
+netlist=$work/results/asap7/$top/base/1_2_yosys.v
+stat=$work/reports/asap7/$top/base/synth_stat.txt
+
+# Count the top-level pins, bus bits included
+pins=$(awk -v top="$top" '
+  $1 == "module" { inside = ($2 == top || index($2, top "(") == 1) }
+  inside && $1 ~ /^(input|output|inout)$/ {
+    width = 1
+    if (match($0, /\[[0-9]+:[0-9]+\]/)) {
+      split(substr($0, RSTART + 1, RLENGTH - 2), range, ":")
+      width = range[1] - range[2]
+      width = (width < 0 ? -width : width) + 1
+    }
+    count += width
+  }
+  $1 == "endmodule" { inside = 0 }
+  END { print count + 0 }' "$netlist")
+if [ "$pins" -eq 0 ]; then
+  echo "layout: found no pins of $top in $netlist" >&2
   exit 1
 fi
+
+# Size the die for the pins
+# The pins go on M4 (left and right edges) and M5 (top and bottom), both on a
+# 48 nm track pitch. With the flow's own sizing every third track held a pin
+# on sk_regs, and detailed routing did not converge. Every pin therefore gets
+# five tracks of edge, and the perimeter a tenth more for corners and slack.
+# The core keeps the 1 um margin of the flow. Where the cell area at the
+# configured utilization needs a larger die, the flow sizes it as before.
+pin_tracks=5
+track_pitch=0.048
+area=$(awk '/Chip area/ { value = $NF } END { print value + 0 }' "$stat")
+utilization=$(sed -n 's/^export CORE_UTILIZATION ?= *//p' "$root/syn/config.mk")
+if [ -z "$utilization" ] || [ "$area" = 0 ]; then
+  echo "layout: no cell area in $stat or no CORE_UTILIZATION in syn/config.mk" >&2
+  exit 1
+fi
+read -r side cell_side < <(awk -v pins="$pins" -v tracks="$pin_tracks" -v pitch="$track_pitch" \
+  -v area="$area" -v utilization="$utilization" 'BEGIN {
+    side = pins * tracks * pitch * 1.1 / 4
+    side = (side == int(side) ? side : int(side) + 1)
+    print side, sqrt(area * 100 / utilization) + 2 }')
+flow_args+=(PLACE_PINS_ARGS="-min_distance $pin_tracks -min_distance_in_tracks")
+if awk -v side="$side" -v cell="$cell_side" 'BEGIN { exit !(side > cell) }'; then
+  flow_args+=(CORE_UTILIZATION= DIE_AREA="0 0 $side $side" CORE_AREA="1 1 $((side - 1)) $((side - 1))")
+  echo "layout: $pins pins at $pin_tracks tracks each, die of $side um side, cells $area um2"
+else
+  echo "layout: $pins pins at $pin_tracks tracks each, die sized from $area um2 of cells at $utilization%"
+fi
+
+run_flow "$target"
 echo "layout: $name reached $target in $(($(date +%s) - started)) s"
 
 # Report the figures of the stage reached
