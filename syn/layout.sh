@@ -101,31 +101,33 @@ if [ "$pins" -eq 0 ]; then
 fi
 
 # Size the die for the pins
-# The pins go on M4 (left and right edges) and M5 (top and bottom), both on a
-# 48 nm track pitch. With the flow's own sizing every third track held a pin
-# on sk_regs, and detailed routing did not converge. Every pin therefore gets
-# five tracks of edge, and the perimeter a tenth more for corners and slack.
-# The core keeps the 1 um margin of the flow. Where the cell area at the
-# configured utilization needs a larger die, the flow sizes it as before.
-pin_tracks=5
-track_pitch=0.048
+# Pins go on two layers at each edge (M4 and M6 left and right, M5 and M7 top
+# and bottom), 48 and 64 nm track pitch. Every pin keeps three free tracks to
+# its neighbour on its own layer, and the perimeter gets a tenth more for the
+# corners. A die sized from the pins on M4 and M5 alone was 168 um wide for
+# sk_regs, and the detailed router, whose memory grows with the die area,
+# passed 8 GB at a tenth of its first pass. Where the cells need more room at
+# the configured utilization, the flow sizes the die as before.
+pin_tracks=4
 area=$(awk '/Chip area/ { value = $NF } END { print value + 0 }' "$stat")
 utilization=$(sed -n 's/^export CORE_UTILIZATION ?= *//p' "$root/syn/config.mk")
 if [ -z "$utilization" ] || [ "$area" = 0 ]; then
   echo "layout: no cell area in $stat or no CORE_UTILIZATION in syn/config.mk" >&2
   exit 1
 fi
-read -r side cell_side < <(awk -v pins="$pins" -v tracks="$pin_tracks" -v pitch="$track_pitch" \
+read -r side cell_side < <(awk -v pins="$pins" -v tracks="$pin_tracks" \
   -v area="$area" -v utilization="$utilization" 'BEGIN {
-    side = pins * tracks * pitch * 1.1 / 4
+    per_micron = 4 * (1 / 0.048 + 1 / 0.064) / tracks
+    side = 1.1 * pins / per_micron
     side = (side == int(side) ? side : int(side) + 1)
     print side, sqrt(area * 100 / utilization) + 2 }')
-flow_args+=(PLACE_PINS_ARGS="-min_distance $pin_tracks -min_distance_in_tracks")
+flow_args+=(IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
+  PLACE_PINS_ARGS="-min_distance $pin_tracks -min_distance_in_tracks")
 if awk -v side="$side" -v cell="$cell_side" 'BEGIN { exit !(side > cell) }'; then
   flow_args+=(CORE_UTILIZATION= DIE_AREA="0 0 $side $side" CORE_AREA="1 1 $((side - 1)) $((side - 1))")
-  echo "layout: $pins pins at $pin_tracks tracks each, die of $side um side, cells $area um2"
+  echo "layout: $pins pins need a die of $side um side, cells $area um2"
 else
-  echo "layout: $pins pins at $pin_tracks tracks each, die sized from $area um2 of cells at $utilization%"
+  echo "layout: $pins pins fit a die of $side um side, sized from $area um2 of cells at $utilization%"
 fi
 
 run_flow "$target"
