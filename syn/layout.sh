@@ -104,10 +104,10 @@ fi
 # Pins go on two layers at each edge (M4 and M6 left and right, M5 and M7 top
 # and bottom), 48 and 64 nm track pitch. Every pin keeps three free tracks to
 # its neighbour on its own layer, and the perimeter gets a tenth more for the
-# corners. A die sized from the pins on M4 and M5 alone was 168 um wide for
-# sk_regs, and the detailed router, whose memory grows with the die area,
-# passed 8 GB at a tenth of its first pass. Where the cells need more room at
-# the configured utilization, the flow sizes the die as before.
+# corners. Pins on M4 and M5 alone made the die of sk_regs 168 um wide, and
+# the detailed router, whose memory grows with the die area, held 7.9 GB
+# before a fifth of its first pass. Where the cells need more room at the
+# configured utilization, the flow sizes the die as before.
 pin_tracks=4
 area=$(awk '/Chip area/ { value = $NF } END { print value + 0 }' "$stat")
 utilization=$(sed -n 's/^export CORE_UTILIZATION ?= *//p' "$root/syn/config.mk")

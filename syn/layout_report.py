@@ -134,7 +134,7 @@ def main():
 
     # Every net is routed when the final report named its stage finish
     # syn/corners.tcl writes corners_finish.txt only when design_is_routed holds.
-    print("unrouted nets     {:>12}".format("none"))
+    print(f"unrouted nets     {'none':>12}")
 
     # Fail on any negative slack or DRC violation
     problems = [f"{check} at {corner}" for (corner, check), slack in slacks.items() if slack < 0]
