@@ -298,7 +298,8 @@ synth:
 	syn/run.sh sk_top $(SYNTH_TOP_PARAMS) | tee $(SYNTH_BUILD)/top.txt
 
 # Layout with the stock flow, outside the per-landing checks
-# The smallest top is past what routes in a working day, so the default is the largest unit that reached routing.
+# The default is the smallest unit, sk_regs. syn/layout.sh sizes the die from the pin count
+# and the cell area, see Die size and pins in doc/synthesis.rst.
 LAYOUT_DESIGN ?= sk_regs
 LAYOUT_PARAMS ?= $(if $(filter sk_top,$(LAYOUT_DESIGN)),LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16)
 LAYOUT_BUILD ?= $(BUILD)/layout

@@ -225,7 +225,7 @@ The floorplan and placement settings in ``syn/config.mk`` are the same for every
      - Reason
    * - ``CORE_UTILIZATION``
      - 40
-     - The die is sized from the cell area.
+     - The die is sized from the cell area, unless the pins need a larger one (see Die size and pins).
    * - ``PLACE_DENSITY``
      - 0.60
      - The platform default.
@@ -239,7 +239,7 @@ The floorplan and placement settings in ``syn/config.mk`` are the same for every
      - M2, M7 (M4 to M7 for the clock)
      - The platform defaults.
 
-After the flow, ``syn/layout_report.py`` prints the worst setup and hold slack at WC and at BC, the instance area, the utilization, the macro count, the total power, the flow's run time and peak memory, and the router's DRC count. The slack of each corner comes from ``syn/corners.tcl``, which the flow runs after global routing and after the final report, because the stock reports give the worst slack over both corners only. The other figures come from the flow's metrics files, and run time and memory from the time line at the end of every step log. The script fails when a report, a figure or a step's time line is missing or a line does not parse, and it fails a layout with negative slack at either corner or any DRC violation. A run stopped at global routing prints its figures and then fails, because it has no detailed routing and no DRC count.
+After the flow, ``syn/layout_report.py`` prints the worst setup and hold slack at WC and at BC, the instance area, the utilization, the macro count, the total power, the flow's run time and peak memory, the router's DRC count and whether any net is left unrouted. The slack of each corner comes from ``syn/corners.tcl``, which the flow runs after global routing and after the final report, because the stock reports give the worst slack over both corners only. The other figures come from the flow's metrics files, and run time and memory from the time line at the end of every step log. The script fails when a report, a figure or a step's time line is missing or a line does not parse, and it fails a layout with negative slack at either corner or any DRC violation. The flow stops with an error when detailed routing leaves a net unrouted, and ``syn/corners.tcl`` names its report after the finish stage only when every net is routed, so a run that reaches the finish report has no unrouted net. A run stopped at global routing prints its figures and then fails, because it has no detailed routing and no DRC count.
 
 You can run the script on a run folder by hand. On the first ``sk_regs`` run, which the out-of-memory killer ended in detailed routing, it fails as it must:
 
@@ -248,6 +248,47 @@ You can run the script on a run folder by hand. On the first ``sk_regs`` run, wh
   $ python3 syn/layout_report.py build/layout/sk_regs --top sk_syn_regs
   layout_report: reading the finish stage of sk_syn_regs
   layout_report: .../reports/asap7/sk_syn_regs/base/corners_finish.txt is missing
+
+Die size and pins
+~~~~~~~~~~~~~~~~~
+
+``syn/layout.sh`` runs the flow's synthesis first, counts the top-level pins of the netlist (one per bus bit) and sizes the die before the floorplan. The pins go on two layers at every edge, M4 and M6 on the left and right and M5 and M7 at the top and bottom. Two pins on one layer are at least four tracks apart, so three free tracks are left between them. M4 and M5 have a track pitch of 48 nm and M6 and M7 one of 64 nm, so one micron of edge holds 1/0.192 + 1/0.256 = 9.11 pins. The side that the pins need is
+
+::
+
+  side = 1.1 * pins / (4 * 9.11) um, rounded up to a whole micron
+
+The extra tenth is left for the corners, which the pin placer keeps clear. When this side is larger than the one that the cells need at ``CORE_UTILIZATION`` (the square root of the synthesized cell area over the utilization, plus the 1 um core margin on each side), ``syn/layout.sh`` sets ``DIE_AREA`` to a square of that side and ``CORE_AREA`` 1 um inside it. Otherwise the flow sizes the die from the cells as before, and the pins are only spread over more tracks. The layers and the spacing reach the flow as ``IO_PLACER_H``, ``IO_PLACER_V`` and ``PLACE_PINS_ARGS``.
+
+Before this rule the pins went on M4 and M5 at the platform's minimum spacing. ``sk_regs`` has 2,534 pins, and on its die of 91.8 um side they took every third track of both layers. The first version of the rule kept M4 and M5 and gave every pin five tracks, which needs a die of 168 um side. That die routed globally, but the detailed router's memory grows with the die area (see Routing time and memory), so the pins now share the edge between two layers and the die keeps the size that the cells need.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``sk_regs``
+     - Pins on M4 and M5, five tracks apart
+     - Pins on M4, M5, M6 and M7, four tracks apart
+   * - die side that the pins need
+     - 168 um
+     - 77 um
+   * - die side that the cells need (3,230.7 um2 at 40%)
+     - 91.9 um
+     - 91.9 um
+   * - die side used
+     - 168 um
+     - 91.87 um
+   * - free pin positions for 2,534 pins
+     - 2,776
+     - 3,292
+   * - pins on M4, M5, M6 and M7
+     - 1,221, 1,313, 0 and 0
+     - 664, 528, 691 and 651
+   * - wire length of the pin nets after pin placement (HPWL)
+     - 206,421 um
+     - 61,859 um
+   * - utilization after global routing
+     - 14.0%
+     - 44.6%
 
 Routing time and memory
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -260,77 +301,122 @@ The first layout of ``sk_regs`` (RTL and settings of d96477c, two threads, cells
    * - Step
      - Cells abutted, d96477c, 2 threads
      - One free site per side, 5164d9c, 3 threads
+     - Pins on four layers, 0e6a999, 3 threads
    * - floorplan to clock tree
      - 14.5 min (13.1 min of CPU)
      - 19.4 min (12.2 min of CPU)
+     - 15.1 min (14.1 min of CPU)
    * - pin access in global routing
      - 36.1 min (29.3 min of CPU)
      - 48 s (31 s of CPU)
+     - 28 s (28 s of CPU)
    * - global routing step
      - 40.5 min
      - 6.6 min
+     - 4.9 min
    * - pin access in detailed routing
      - 22.9 min (28.8 min of CPU)
      - 55 s (29 s of CPU)
+     - 17 s (28 s of CPU)
    * - cell groups solved by pin access
      - 16,035
      - 25,565
+     - 25,435
    * - first routing pass
      - 34.1 min (65.5 min of CPU), 6,889 violations
      - 72.7 min (60.0 min of CPU), 6,921 violations
+     - 44.1 min (56.4 min of CPU), 6,758 violations
    * - second routing pass
      - 35.2 min (69.5 min of CPU), 890 violations
      - 29.9 min (64.5 min of CPU), 943 violations
+     - ended at 11:11 UTC, three minutes in
    * - router memory at 10%, 20% and 30% of the first pass
      - 2.7, 4.6 and 5.8 GB
      - 3.0, 4.9 and 6.1 GB
+     - about 3.3 GB at 10% and 6.3 GB at 30%
    * - peak memory of the router
      - 8.0 GB, when the out-of-memory killer ended it in the third pass
      - 8.4 GB in the second pass
+     - 7.9 GB in the first pass (7,952 MB as the router printed it)
 
 Pin access works out the access points of each distinct cell placement (217 here) and then, for every group of abutted cells in a row, one pattern that the whole group can use at once. ASAP7 cells are reached only through V1 onto M2, which also carries the followpin rails, so in a row of abutted cells every choice constrains its neighbours, and those groups took nearly all of the 29 minutes of CPU time. With one free site on each side of every cell almost every cell is its own group, and pin access takes half a minute. The padding adds no area (the utilization stays at 44.7%), because the die is sized from the cell area alone.
 
 The padding did not change the routing itself. The first pass left 6,889 violations in the first run and 6,921 in the second, most of them end-of-line keep-out and spacing on M2 (3,060 and 3,171 keep-out violations). A pass takes about an hour of CPU time on this block. The router's memory rises to about 6 GB in the first third of the first pass and to 7.6 to 8.0 GB later, about the same with either placement and with two threads or three. The first run was ended at 8.1 GB (8,488,600 KB, the peak that GNU time gives for the process) because the other runs on the machine had filled the rest of its 24 GB. Before you start detailed routing of a block this size, make sure that at least 9 GB are free and stay free until the run ends.
 
+The router's memory grows with the die area that it has routed, not only with the cell count. It works through the die in tiles of 7 x 7 global routing cells (about 4 um square) and keeps the tiles of one batch, a quarter of the die in a checkerboard pattern, until the whole batch is done. On the die of 168 um side (``make layout`` on a1d4d71, three threads, 1,764 tiles) it held about 6 GB at a tenth of the first pass, against about 3.3 GB on the die of 91.9 um side (0e6a999), and it reached 7.9 GB eight minutes after routing began. That run was ended at 09:29 UTC, because a die with 3.35 times the area of the first runs, which already reached 8.0 and 8.4 GB, would not fit beside the other work on the machine.
+
+Spreading the pins did not change the routing of the core. With the pins on four layers the first pass left 6,758 violations, against 6,921 with a pin on every third track of M4 and M5. The router counts them by layer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer
+     - Violations after the first pass
+     - Most frequent kinds
+   * - M1
+     - 246
+     - metal spacing
+   * - M2
+     - 5,318
+     - end-of-line keep-out (3,189), rechecks (1,126), end-of-line spacing (560), shorts (333)
+   * - M3 and the vias V2 and V3
+     - 1,011
+     - rechecks (475), metal spacing (275), end-of-line keep-out (139)
+   * - M4, M5 and M6 and the vias V4 and V5
+     - 183
+     - rechecks (77), end-of-line keep-out (55), shorts (23)
+
+Nine in ten violations are on M1 and M2, where the cells are reached and which carry the followpin rails, and fewer than one in thirty are on the layers that hold the pins. The router is held up by the density of the cell rows, not by the die edge, so a larger die or a wider pin spacing is unlikely to make it converge faster on this block. What might is more room between the cells than the one free site on each side, for example a lower ``PLACE_DENSITY``, which was not tried.
+
 Layout results
 ~~~~~~~~~~~~~~
 
-``make layout LAYOUT_DESIGN=sk_regs NUM_CORES=3`` ran on 5164d9c (the RTL and scripts of 93fceef with the cell padding of 8bb956b) on 2026-12-21 from the flow's own synthesis, with ``sk_regs`` at its default parameters. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 19.4 minutes and global routing 6.6 minutes. Detailed routing started at 04:52 UTC, and its three threads got about one core between them while the shared machine ran at a load of 15 to 25 on 8 cores. The first pass took 72.7 minutes and left 6,921 violations. The second took 29.9 minutes, when the machine had emptied, and left 943. The run was ended at 06:35 UTC at the start of the third pass, because the working day had run out, so it has no DRC count.
+``make layout LAYOUT_BUILD=build/layout`` with ``NUM_CORES=3`` ran ``sk_regs`` on 0e6a999 (the RTL of main at 2bc752f with the die rule of Die size and pins) on 2026-12-21, first with ``LAYOUT_TARGET=grt`` and then again to the finish target, which went on from the global route. The flow sized the die from the cells to 91.9 um square and placed the 2,534 pins on M4 to M7, at least four tracks apart. Synthesis, floorplan, placement, clock tree and global routing took 21.6 minutes. Hold repair in the clock tree step added 1,269 buffers, and global routing used 21.1% of the routing resources with no overflow. A first detailed routing from 09:58 UTC was ended after six minutes at 4.3 GB, when the top-level run on the same machine took 15 GB. The second started at 10:19 UTC on a machine at a load of about 17 on 8 cores. Its first pass took 44.1 minutes and left 6,758 violations, and the second pass was ended at 11:11 UTC, three minutes in, because a second top-level timing run had started on the machine while the router held 7.8 GB. The layout therefore has no DRC count and is not signed off. The slack, area, utilization and power in its column were printed by ``syn/layout_report.py --stage grt`` after global routing.
 
-The other columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with ``NUM_CORES=2`` on d96477c, from the synthesis netlist through ``LAYOUT_NETLIST``, ended by the out-of-memory killer) and the one earlier layout that finished, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on the RTL of 8ecc076, before the arithmetic cells were reworked. The ``sk_fp32_add`` run checked the flow and the report script. Its detailed routing took 2 hours 15 minutes at about a fifth of a core with a peak of 3.5 GB, and went from 600 violations to none. The slack, area, utilization and power of the two ``sk_regs`` columns were printed by ``syn/layout_report.py --stage grt`` after global routing, and run time and peak memory cover every step that ran. Only the ``sk_fp32_add`` column is signed off.
+The second column is the run before the die rule. ``make layout LAYOUT_DESIGN=sk_regs NUM_CORES=3`` ran on 5164d9c (the RTL and scripts of 93fceef with the cell padding of 8bb956b) on 2026-12-21 from the flow's own synthesis, with ``sk_regs`` at its default parameters. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 19.4 minutes and global routing 6.6 minutes. Detailed routing started at 04:52 UTC, and its three threads got about one core between them while the shared machine ran at a load of 15 to 25 on 8 cores. The first pass took 72.7 minutes and left 6,921 violations. The second took 29.9 minutes, when the machine had emptied, and left 943. The run was ended at 06:35 UTC at the start of the third pass, because the working day had run out, so it has no DRC count.
+
+The other columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with ``NUM_CORES=2`` on d96477c, from the synthesis netlist through ``LAYOUT_NETLIST``, ended by the out-of-memory killer) and the one earlier layout that finished, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on the RTL of 8ecc076, before the arithmetic cells were reworked. The ``sk_fp32_add`` run checked the flow and the report script. Its detailed routing took 2 hours 15 minutes at about a fifth of a core with a peak of 3.5 GB, and went from 600 violations to none. The slack, area, utilization and power of these two ``sk_regs`` columns were printed by ``syn/layout_report.py --stage grt`` after global routing, and run time and peak memory cover every step that ran. Only the ``sk_fp32_add`` column is signed off.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - ``sk_regs``, 0e6a999, 2026-12-21
      - ``sk_regs``, 5164d9c, 2026-12-21
      - ``sk_regs``, d96477c, 2026-12-21
      - ``sk_fp32_add``, 8ecc076, 2026-12-20
    * - stage reached
+     - start of the second pass of detailed routing
      - start of the third pass of detailed routing
      - third pass of detailed routing
      - final report
    * - WC setup slack
+     - 1128.2 ps
      - 1065.8 ps
      - 1064.2 ps
      - 593.1 ps
    * - WC hold slack
+     - 101.3 ps
      - 90.3 ps
      - 86.8 ps
      - 6.5 ps
    * - BC setup slack
+     - 1691.9 ps
      - 1703.8 ps
      - 1676.6 ps
      - 1475.0 ps
    * - BC hold slack
+     - 25.6 ps
      - 27.1 ps
      - 23.4 ps
      - 9.8 ps
    * - instance area
+     - 3591.7 um2
      - 3596.0 um2
      - 3597.0 um2
      - 260.2 um2
    * - utilization
+     - 44.6%
      - 44.7%
      - 44.7%
      - 41.7%
@@ -338,19 +424,24 @@ The other columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with 
      - 0
      - 0
      - 0
+     - 0
    * - total power
+     - 5.16 mW
      - 5.10 mW
      - 5.12 mW
      - 0.44 mW
    * - router DRC
+     - none, 6,758 violations after the first pass
      - none, 943 violations after the second pass
      - none, 850 violations when it was ended
      - 0
    * - flow run time
+     - 21.6 min to global routing and 52 min of detailed routing until it was ended
      - 139.5 min until it was ended
      - 158.1 min
      - not recorded
    * - peak memory
+     - 7.9 GB in the first pass of detailed routing
      - 8.4 GB, as the router printed it
      - 8.1 GB
      - 3.5 GB
@@ -358,7 +449,7 @@ The other columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with 
 What was not laid out
 ~~~~~~~~~~~~~~~~~~~~~
 
-No other unit and no build of ``sk_top`` was laid out. The estimates below scale the detailed routing of ``sk_regs`` by the cell count, at least 60 minutes of CPU time per pass for every 23,000 cells and at least three passes, and assume the one core that three threads got on the shared machine (a load of 10 to 25 on 8 cores). The hours are hours of CPU time, which on that machine were also hours of wall-clock time. They are estimates, not runs.
+``sk_regs`` did not finish either (see Layout results), and because it is the smallest unit, no unit has a finished layout. No other unit and no build of ``sk_top`` was laid out. The estimates below scale the detailed routing of ``sk_regs`` by the cell count, at least 60 minutes of CPU time per pass for every 23,000 cells and at least three passes, and assume the one core that three threads got on the shared machine (a load of 10 to 25 on 8 cores). The hours are hours of CPU time, which on that machine were also hours of wall-clock time. They are estimates, not runs.
 
 .. list-table::
    :header-rows: 1
@@ -1103,5 +1194,5 @@ Known issues
 
 * ``sk_top`` meets setup at the smallest build. The default build was synthesized on 8d851e0, the RTL before the value-array fix 1e770cf, and misses setup by 5,219.6 ps on the fan-out that the fix removed. It has not been synthesized on the current RTL.
 * The one-bit per-row flags that the arrays copy to cut fan-out (``k_valid``, ``k_row_valid`` and ``q_load_row`` in ``sk_score_mac``, ``read_done`` in ``sk_value_vbuf``, the product valid of ``sk_value_mac``) are written as vectors in one ``always_ff`` each, and the flow's ``opt_dff`` merges equal bits inside one register cell even with ``(* keep *)``. In the netlists of 9f386b3 they fall from 8 to 1 (16 to 8 for the product valid), while the wide K and V copies stay (4,096 flops each). Both arrays still meet setup at WC. Writing each bit in its own ``always_ff`` would keep them, which was tried on a small design only.
-* No layout of the current RTL has finished. Both runs of ``sk_regs`` ended in detailed routing without a DRC count, so it is not signed off (see Layout results). No other unit and no build of ``sk_top`` was laid out (see What was not laid out).
+* No layout of the current RTL has finished. Every run of ``sk_regs`` ended in detailed routing without a DRC count, so it is not signed off (see Layout results). With the pins spread over four layers the first pass still left 6,758 violations, nine in ten of them on M1 and M2 among the cells. No other unit and no build of ``sk_top`` was laid out (see What was not laid out).
 * Seven runs miss hold at BC before placement on paths into macro write data, see Failing paths. Only a layout of these units can show that hold repair closes them.
