@@ -301,7 +301,7 @@ The first layout of ``sk_regs`` (RTL and settings of d96477c, two threads, cells
    * - Step
      - Cells abutted, d96477c, 2 threads
      - One free site per side, 5164d9c, 3 threads
-     - Pins on four layers, 0e6a999, 3 threads
+     - Pins on four layers, 0c3c320, 3 threads
    * - floorplan to clock tree
      - 14.5 min (13.1 min of CPU)
      - 19.4 min (12.2 min of CPU)
@@ -343,7 +343,7 @@ Pin access works out the access points of each distinct cell placement (217 here
 
 The padding did not change the routing itself. The first pass left 6,889 violations in the first run and 6,921 in the second, most of them end-of-line keep-out and spacing on M2 (3,060 and 3,171 keep-out violations). A pass takes about an hour of CPU time on this block. The router's memory rises to about 6 GB in the first third of the first pass and to 7.6 to 8.0 GB later, about the same with either placement and with two threads or three. The first run was ended at 8.1 GB (8,488,600 KB, the peak that GNU time gives for the process) because the other runs on the machine had filled the rest of its 24 GB. Before you start detailed routing of a block this size, make sure that at least 9 GB are free and stay free until the run ends.
 
-The router's memory grows with the die area that it has routed, not only with the cell count. It works through the die in tiles of 7 x 7 global routing cells (about 4 um square) and keeps the tiles of one batch, a quarter of the die in a checkerboard pattern, until the whole batch is done. On the die of 168 um side (``make layout`` on a1d4d71, three threads, 1,764 tiles) it held about 6 GB at a tenth of the first pass, against about 3.3 GB on the die of 91.9 um side (0e6a999), and it reached 7.9 GB eight minutes after routing began. That run was ended at 09:29 UTC, because a die with 3.35 times the area of the first runs, which already reached 8.0 and 8.4 GB, would not fit beside the other work on the machine.
+The router's memory grows with the die area that it has routed, not only with the cell count. It works through the die in tiles of 7 x 7 global routing cells (about 4 um square) and keeps the tiles of one batch, a quarter of the die in a checkerboard pattern, until the whole batch is done. On the die of 168 um side (``make layout`` on 0b5e82c, three threads, 1,764 tiles) it held about 6 GB at a tenth of the first pass, against about 3.3 GB on the die of 91.9 um side (0c3c320), and it reached 7.9 GB eight minutes after routing began. That run was ended at 09:29 UTC, because a die with 3.35 times the area of the first runs, which already reached 8.0 and 8.4 GB, would not fit beside the other work on the machine.
 
 Spreading the pins did not change the routing of the core. With the pins on four layers the first pass left 6,758 violations, against 6,921 with a pin on every third track of M4 and M5. The router counts them by layer:
 
@@ -371,7 +371,7 @@ Nine in ten violations are on M1 and M2, where the cells are reached and which c
 Layout results
 ~~~~~~~~~~~~~~
 
-``make layout LAYOUT_BUILD=build/layout`` with ``NUM_CORES=3`` ran ``sk_regs`` on 0e6a999 (the RTL of main at 2bc752f with the die rule of Die size and pins) on 2026-12-21, first with ``LAYOUT_TARGET=grt`` and then again to the finish target, which went on from the global route. The flow sized the die from the cells to 91.9 um square and placed the 2,534 pins on M4 to M7, at least four tracks apart. Synthesis, floorplan, placement, clock tree and global routing took 21.6 minutes. Hold repair in the clock tree step added 1,269 buffers, and global routing used 21.1% of the routing resources with no overflow. A first detailed routing from 09:58 UTC was ended after six minutes at 4.3 GB, when the top-level run on the same machine took 15 GB. The second started at 10:19 UTC on a machine at a load of about 17 on 8 cores. Its first pass took 44.1 minutes and left 6,758 violations, and the second pass was ended at 11:11 UTC, three minutes in, because a second top-level timing run had started on the machine while the router held 7.8 GB. The layout therefore has no DRC count and is not signed off. The slack, area, utilization and power in its column were printed by ``syn/layout_report.py --stage grt`` after global routing.
+``make layout LAYOUT_BUILD=build/layout`` with ``NUM_CORES=3`` ran ``sk_regs`` on 0c3c320 (the RTL of main at 2bc752f with the die rule of Die size and pins) on 2026-12-21, first with ``LAYOUT_TARGET=grt`` and then again to the finish target, which went on from the global route. The flow sized the die from the cells to 91.9 um square and placed the 2,534 pins on M4 to M7, at least four tracks apart. Synthesis, floorplan, placement, clock tree and global routing took 21.6 minutes. Hold repair in the clock tree step added 1,269 buffers, and global routing used 21.1% of the routing resources with no overflow. A first detailed routing from 09:58 UTC was ended after six minutes at 4.3 GB, when the top-level run on the same machine took 15 GB. The second started at 10:19 UTC on a machine at a load of about 17 on 8 cores. Its first pass took 44.1 minutes and left 6,758 violations, and the second pass was ended at 11:11 UTC, three minutes in, because a second top-level timing run had started on the machine while the router held 7.8 GB. The layout therefore has no DRC count and is not signed off. The slack, area, utilization and power in its column were printed by ``syn/layout_report.py --stage grt`` after global routing.
 
 The second column is the run before the die rule. ``make layout LAYOUT_DESIGN=sk_regs NUM_CORES=3`` ran on 5164d9c (the RTL and scripts of 93fceef with the cell padding of 8bb956b) on 2026-12-21 from the flow's own synthesis, with ``sk_regs`` at its default parameters. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 19.4 minutes and global routing 6.6 minutes. Detailed routing started at 04:52 UTC, and its three threads got about one core between them while the shared machine ran at a load of 15 to 25 on 8 cores. The first pass took 72.7 minutes and left 6,921 violations. The second took 29.9 minutes, when the machine had emptied, and left 943. The run was ended at 06:35 UTC at the start of the third pass, because the working day had run out, so it has no DRC count.
 
@@ -381,7 +381,7 @@ The other columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with 
    :header-rows: 1
 
    * - Figure
-     - ``sk_regs``, 0e6a999, 2026-12-21
+     - ``sk_regs``, 0c3c320, 2026-12-21
      - ``sk_regs``, 5164d9c, 2026-12-21
      - ``sk_regs``, d96477c, 2026-12-21
      - ``sk_fp32_add``, 8ecc076, 2026-12-20
