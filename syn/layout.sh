@@ -127,7 +127,7 @@ if awk -v side="$side" -v cell="$cell_side" 'BEGIN { exit !(side > cell) }'; the
   flow_args+=(CORE_UTILIZATION= DIE_AREA="0 0 $side $side" CORE_AREA="1 1 $((side - 1)) $((side - 1))")
   echo "layout: $pins pins need a die of $side um side, cells $area um2"
 else
-  echo "layout: $pins pins fit a die of $side um side, sized from $area um2 of cells at $utilization%"
+  echo "layout: $pins pins need $side um of die side, less than the cells need, so the die is sized from $area um2 of cells at $utilization%"
 fi
 
 run_flow "$target"
