@@ -232,21 +232,25 @@ sweep:
 	  $(PYTHON) -m pytest -q -rA dv/tests/test_sweep.py -p no:cacheprovider -n $(SWEEP_SIM_JOBS) \
 	  $(if $(SWEEP_SELECT),-k "$(SWEEP_SELECT)") --junitxml=$(BUILD)/sweep/junit.xml
 
-# Line, toggle and functional coverage of the top-level suite on instrumented builds of both
-# shipped designs, kept apart from the normal builds
+# Line, toggle and functional coverage of the top-level suite on instrumented builds, kept apart
+# from the normal builds. The builds are names of dv/tb/sk_tb/runner.py: default, small, or lanes64
+# (LANES=64 with every other parameter at the default, so that every head dimension is allowed).
 COVERAGE_JOBS ?= 3
 COVERAGE_DIR ?= $(BUILD)/coverage
 COVERAGE_SELECT ?=
+COVERAGE_BUILDS ?= small lanes64
 
 coverage:
 	@mkdir -p $(COVERAGE_DIR)/sim
 	@rm -rf $(COVERAGE_DIR)/sim/*_cov/runs $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/bins.json $(COVERAGE_DIR)/report.txt
 	@started=$$(date +%s); \
 	export SK_COVERAGE=1 SK_BUILD_DIR=$(abspath $(COVERAGE_DIR))/sim; \
-	for build in $(BUILDS); do SK_BUILD_JOBS=$(COVERAGE_JOBS) $(PYTHON) dv/tb/sk_tb/runner.py $$build; done; \
+	for build in $(COVERAGE_BUILDS); do SK_BUILD_JOBS=$(COVERAGE_JOBS) $(PYTHON) dv/tb/sk_tb/runner.py $$build; done; \
 	echo "coverage: builds ready after $$(( $$(date +%s) - started )) s"; \
-	status=0; SK_BUILD_JOBS=1 $(PYTHON) -m pytest -q dv/tests -n $(COVERAGE_JOBS) --dist loadgroup -p no:cacheprovider \
-	  $(if $(COVERAGE_SELECT),-k "$(COVERAGE_SELECT)") --junitxml=$(COVERAGE_DIR)/junit.xml || status=$$?; \
+	keys="$(if $(COVERAGE_SELECT),($(COVERAGE_SELECT)))"; \
+	for build in $(filter-out $(COVERAGE_BUILDS),$(BUILDS)); do keys="$$keys$${keys:+ and }not $$build-"; done; \
+	status=0; SK_BUILD_JOBS=1 SK_CASE_BUILDS="$(COVERAGE_BUILDS)" $(PYTHON) -m pytest -q dv/tests -n $(COVERAGE_JOBS) --dist loadgroup \
+	  -p no:cacheprovider $${keys:+-k "$$keys"} --junitxml=$(COVERAGE_DIR)/junit.xml || status=$$?; \
 	echo "coverage: suite finished with status $$status after $$(( $$(date +%s) - started )) s"; \
 	$(PYTHON) dv/coverage/merge.py --builds $(COVERAGE_DIR)/sim --out $(COVERAGE_DIR); \
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR); \

@@ -79,6 +79,9 @@ SWEEP_BUILDS = (
     BuildConfig(btc_entries=64),
 )
 
+# Builds that only the coverage flow runs cases on: every head dimension at the smallest lane count
+COVERAGE_BUILDS = {"lanes64": SWEEP_BUILDS[0]}
+
 
 def rtl_root():
     root = Path(os.environ.get("SK_RTL_ROOT", REPO_ROOT / "rtl"))
@@ -122,14 +125,30 @@ def cocotb_tests(test_file):
     return names
 
 
-def sim_cases(test_file, builds=("default", "small")):
+def named_build(name):
+    """A shipped build, or under SK_COVERAGE=1 a coverage build too, by its name."""
+    if name in SHIPPED_BUILDS:
+        return SHIPPED_BUILDS[name]
+    if name in COVERAGE_BUILDS and coverage_enabled():
+        return COVERAGE_BUILDS[name]
+    known = list(SHIPPED_BUILDS) + (list(COVERAGE_BUILDS) if coverage_enabled() else [])
+    raise BuildError(f"unknown build {name}, expected one of {', '.join(known)}")
+
+
+def case_builds():
+    """Builds that the top-level cases run on: SK_CASE_BUILDS, or both shipped builds."""
+    return tuple(os.environ.get("SK_CASE_BUILDS", "default small").split())
+
+
+def sim_cases(test_file, builds=None):
     """One pytest parameter (build, cocotb test) per cocotb test of test_file and build."""
     import pytest
 
     names = cocotb_tests(test_file)
     if not names:
         raise BuildError(f"{test_file} has no cocotb test")
-    return [pytest.param(SHIPPED_BUILDS[build_name], name, id=f"{build_name}-{name}") for build_name in builds for name in names]
+    builds = case_builds() if builds is None else builds
+    return [pytest.param(named_build(build_name), name, id=f"{build_name}-{name}") for build_name in builds for name in names]
 
 
 def log(message):
@@ -536,11 +555,13 @@ def plusarg_int(name, default):
 
 
 def main(names):
-    """Build the named shipped builds, so that test items find them ready."""
+    """Build the named builds, so that test items find them ready."""
     for name in names or SHIPPED_BUILDS:
-        if name not in SHIPPED_BUILDS:
-            raise SystemExit(f"unknown build {name}, expected one of {', '.join(SHIPPED_BUILDS)}")
-        build(SHIPPED_BUILDS[name])
+        try:
+            config = named_build(name)
+        except BuildError as error:
+            raise SystemExit(str(error)) from None
+        build(config)
 
 
 if __name__ == "__main__":
