@@ -1,0 +1,74 @@
+"""Directed cases for coverage bins"""
+
+import cocotb
+import numpy as np
+import pytest
+from test_formats import compress_block
+
+from sk_tb.bench import Bench
+from sk_tb.env import TopEnv
+from sk_tb.host import SlotConfig, frame_shift_for
+from sk_tb.runner import SHIPPED_BUILDS, case_builds, coverage_enabled, named_build, plusarg_int, run_cocotb, sim_cases
+
+HEAD_DIMS = (64, 128, 256)
+PAGES = (16, 32, 64)
+FORMATS = ("bf16", "fp8", "compressed")
+LARGEST = SlotConfig(head_dim=256, page=64)
+SLOTS = 8
+MIX_SEEDS = (1, 2)
+
+
+def shapes():
+    """Every format, head dimension and page size that the build accepts."""
+    largest = plusarg_int("sk_max_head_dim", 256)
+    return [(kind, head_dim, page) for kind in FORMATS for head_dim in HEAD_DIMS if head_dim <= largest for page in PAGES]
+
+
+def slot_config(kind, head_dim, page):
+    if kind == "fp8":
+        return SlotConfig(head_dim=head_dim, group=2, page=page, fp8=True, k_scale=0.4, v_scale=1.7)
+    return SlotConfig(head_dim=head_dim, group=2, page=page)
+
+
+@cocotb.test()
+async def every_job_shape(dut):
+    env = await TopEnv(dut).start()
+    bench = Bench(env, frame_shift=frame_shift_for([LARGEST]))
+    await bench.setup()
+    rng = np.random.default_rng(401)
+    cases = shapes()
+
+    # Run one decode per shape, eight slots at a time
+    for first in range(0, len(cases), SLOTS):
+        batch = cases[first : first + SLOTS]
+        for slot, shape in enumerate(batch):
+            await bench.program_slot(slot, slot_config(*shape))
+        for slot, (kind, head_dim, page) in enumerate(batch):
+            config = bench.host.slots[slot]
+            seq = bench.host.new_sequence(500 + first + slot, config)
+            bench.host.fill_random(seq, page + 5, rng)
+
+            # Store block 0 compressed, so that the job reads both a compressed and a raw block
+            if kind == "compressed":
+                compress_block(bench, seq, 0)
+            descriptor = bench.attention(seq, slot, rng, qtok=2, start=3, end=seq.length, qpos0=seq.length - 2)
+            await bench.submit(slot % 4, descriptor, label=f"{kind} D={head_dim} P={page}")
+        await bench.wait()
+        bench.log.info("%d shapes done at cycle %d", first + len(batch), env.cycle)
+    bench.check()
+    await env.finish()
+
+
+# Collect the directed cases only for make coverage, so that make test keeps its items
+if coverage_enabled():
+
+    @pytest.mark.sim
+    @pytest.mark.parametrize("config, case", sim_cases(__file__))
+    def test_coverage_cases(config, case):
+        run_cocotb("test_coverage_cases", config, testcase=case)
+
+    # Run the mix seeds of CI on the builds that test_mix.py does not know
+    @pytest.mark.sim
+    @pytest.mark.parametrize("build, seed", [pytest.param(name, seed, id=f"{name}-seed{seed}") for name in case_builds() if name not in SHIPPED_BUILDS for seed in MIX_SEEDS])
+    def test_coverage_mix(build, seed):
+        run_cocotb("test_mix", named_build(build), testcase="mix", seed=seed)
