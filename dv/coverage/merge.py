@@ -12,11 +12,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--builds", type=Path, required=True, help="folder holding the coverage builds")
     parser.add_argument("--out", type=Path, required=True, help="folder for the merged data")
+    parser.add_argument("--only", default="*", help="merge only the build folders that match this pattern (small_*, default_l64_*)")
     args = parser.parse_args()
     args.out.mkdir(parents=True, exist_ok=True)
 
     # Find the data of every run
-    runs = sorted(path for path in args.builds.glob("*_cov/runs/*") if path.is_dir())
+    runs = sorted(path for path in args.builds.glob(f"{args.only.removesuffix('_cov')}_cov/runs/*") if path.is_dir())
     data = [run / "coverage.dat" for run in runs if (run / "coverage.dat").is_file()]
     bins = [run / "sk_bins.json" for run in runs if (run / "sk_bins.json").is_file()]
     print(f"merge: {len(runs)} runs, {len(data)} with RTL coverage data, {len(bins)} with testbench bins", flush=True)
