@@ -7,7 +7,7 @@ from test_formats import compress_block
 
 from sk_tb.bench import Bench
 from sk_tb.env import TopEnv
-from sk_tb.host import SlotConfig, frame_shift_for
+from sk_tb.host import CTRL_ENABLE, REG_CTRL, RING_SIZE, SlotConfig, frame_shift_for, ring_register
 from sk_tb.runner import SHIPPED_BUILDS, case_builds, coverage_enabled, named_build, plusarg_int, run_cocotb, sim_cases
 
 HEAD_DIMS = (64, 128, 256)
@@ -55,6 +55,33 @@ async def every_job_shape(dut):
             await bench.submit(slot % 4, descriptor, label=f"{kind} D={head_dim} P={page}")
         await bench.wait()
         bench.log.info("%d shapes done at cycle %d", first + len(batch), env.cycle)
+    bench.check()
+    await env.finish()
+
+
+@cocotb.test()
+async def ring_size_codes(dut):
+    env = await TopEnv(dut).start()
+    bench = Bench(env, frame_shift=frame_shift_for([LARGEST]))
+    await bench.setup(enable=False)
+    rng = np.random.default_rng(402)
+
+    # Give ring 0 the SIZE code 0, which acts as two entries, and ring 1 the code 20, which acts as 2^16
+    await bench.host.setup_ring(0, 1)
+    await env.apb.write(ring_register(0, RING_SIZE), 0)
+    await bench.host.setup_ring(1, 16)
+    await env.apb.write(ring_register(1, RING_SIZE), 20)
+    await env.apb.write(REG_CTRL, CTRL_ENABLE)
+
+    # Wrap the two-entry ring twice, with jobs on the large ring between
+    config = SlotConfig(head_dim=64, group=2, page=16)
+    await bench.program_slot(0, config)
+    seq = bench.host.new_sequence(600, config)
+    bench.host.fill_random(seq, 37, rng)
+    for job in range(5):
+        await bench.submit(0, bench.attention(seq, 0, rng, qtok=1, start=job, end=seq.length), label=f"ring of two entries, job {job}")
+        await bench.submit(1, bench.attention(seq, 0, rng, qtok=2, end=seq.length - job), label=f"ring of 2^16 entries, job {job}")
+    await bench.wait()
     bench.check()
     await env.finish()
 
