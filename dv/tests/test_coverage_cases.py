@@ -3,11 +3,11 @@
 import cocotb
 import numpy as np
 import pytest
-from test_formats import compress_block
+from test_formats import compress_block, write_rows
 
 from sk_tb.bench import Bench
 from sk_tb.env import TopEnv
-from sk_tb.host import CTRL_ENABLE, REG_CTRL, RING_SIZE, SlotConfig, frame_shift_for, ring_register
+from sk_tb.host import CTRL_ENABLE, REG_CTRL, RING_SIZE, SlotConfig, frame_shift_for, ring_register, to_bf16_bits
 from sk_tb.runner import SHIPPED_BUILDS, case_builds, coverage_enabled, named_build, plusarg_int, run_cocotb, sim_cases
 
 HEAD_DIMS = (64, 128, 256)
@@ -16,6 +16,10 @@ FORMATS = ("bf16", "fp8", "compressed")
 LARGEST = SlotConfig(head_dim=256, page=64)
 SLOTS = 8
 MIX_SEEDS = (1, 2)
+
+# Operands whose products are finite but whose sums leave the FP32 range
+LARGE = 1.5e19
+TINY = 2.0**-60
 
 
 def shapes():
@@ -81,6 +85,38 @@ async def ring_size_codes(dut):
     for job in range(5):
         await bench.submit(0, bench.attention(seq, 0, rng, qtok=1, start=job, end=seq.length), label=f"ring of two entries, job {job}")
         await bench.submit(1, bench.attention(seq, 0, rng, qtok=2, end=seq.length - job), label=f"ring of 2^16 entries, job {job}")
+    await bench.wait()
+    bench.check()
+    await env.finish()
+
+
+@cocotb.test()
+async def extreme_operands(dut):
+    env = await TopEnv(dut).start()
+    bench = Bench(env, frame_shift=frame_shift_for([LARGEST]))
+    await bench.setup()
+    rng = np.random.default_rng(403)
+    config = SlotConfig(head_dim=64, group=1, page=16)
+    await bench.program_slot(0, config)
+    seq = bench.host.new_sequence(700, config)
+    bench.host.fill_random(seq, 20, rng)
+
+    # Make token 3 overflow a sum of products and token 7 cancel to below the normal range
+    seq.k_bits[3] = to_bf16_bits(np.full(config.head_dim, LARGE))
+    tiny = np.zeros(config.head_dim)
+    tiny[:2] = (TINY, TINY * (1.0 + 2.0**-7))
+    seq.k_bits[7] = to_bf16_bits(tiny)
+    write_rows(bench, seq, (3, 7))
+
+    # Queries of large values, of cancelling tiny values, and with an infinite element
+    large = np.full(config.head_dim, LARGE)
+    cancelling = np.zeros(config.head_dim)
+    cancelling[:2] = (TINY, -TINY)
+    infinite = rng.standard_normal(config.head_dim)
+    infinite[5] = np.inf
+    for label, query in (("sums above the FP32 range", large), ("sums below the normal range", cancelling), ("an infinite query element", infinite)):
+        descriptor = bench.host.attention_job(seq, 0, to_bf16_bits(query[np.newaxis, :]), 0, seq.length, seq.length - 1)
+        await bench.submit(0, descriptor, label=label)
     await bench.wait()
     bench.check()
     await env.finish()
