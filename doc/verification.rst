@@ -290,7 +290,11 @@ The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) run
 Coverage
 --------
 
-``make coverage`` measures how much of the design the top-level suite reaches. It builds both shipped designs again with ``SK_COVERAGE=1``, which makes the runner add ``--coverage-line --coverage-toggle --coverage-user`` to the Verilator options and place the models in folders of their own (names ending in ``_cov`` under ``build/coverage/sim``). The normal builds and their run times are not affected. The target then runs every test of ``dv/tests`` on these models, the mix with its CI seeds included, with ``COVERAGE_JOBS`` (3) pytest workers. At the end of every simulation Verilator writes ``coverage.dat`` and the testbench writes ``sk_bins.json`` into the run folder.
+``make coverage`` measures how much of the design the top-level suite reaches. It builds the designs named in ``COVERAGE_BUILDS`` again with ``SK_COVERAGE=1``, which makes the runner add ``--coverage-line --coverage-toggle --coverage-user`` to the Verilator options and place the models in folders of their own (names ending in ``_cov`` under ``build/coverage/sim``). The normal builds and their run times are not affected. The target then runs every test of ``dv/tests`` on these models, the mix with its CI seeds included, with ``COVERAGE_JOBS`` (3) pytest workers. At the end of every simulation Verilator writes ``coverage.dat`` and the testbench writes ``sk_bins.json`` into the run folder.
+
+``COVERAGE_BUILDS`` holds names known to ``dv/tb/sk_tb/runner.py``, ``small lanes64`` unless you set it. ``lanes64`` is the sweep point LANES=64 with every other parameter at the default (MAX_HEAD_DIM=256, MAX_BURSTS=8, BTC_ENTRIES=256). It accepts every head dimension, and its instrumented model compiles in about 11 minutes, where the instrumented default build does not compile in reasonable time. A job at LANES=64 takes about eight times the cycles it takes at the default build. ``default`` can still be named (``COVERAGE_BUILDS="default small"``). ``lanes64`` is known to the runner only under ``SK_COVERAGE=1``, so ``make test`` and CI never build it.
+
+The target passes the list to pytest as ``SK_CASE_BUILDS``, from which ``sim_cases`` in the runner makes the items of every top-level file, and it deselects the items of a shipped build that is not in the list (``not default-``). ``test_mix.py`` knows the shipped builds only, so the mix CI seeds (1 and 2) of a coverage-only build come from ``test_coverage_mix`` in ``dv/tests/test_coverage_cases.py``. That file defines its pytest items only under ``SK_COVERAGE=1``, so ``make test`` collects none of them.
 
 ``dv/coverage/merge.py`` merges the data of every run with ``verilator_coverage --write``, sums the testbench bins over the runs, and writes annotated sources to ``build/coverage/annotated``, where every line with a missed point is marked. ``dv/coverage/report.py`` then prints the report and keeps a copy in ``build/coverage/report.txt``. It has these sections:
 
@@ -384,6 +388,9 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
    * - ``test_memory.py`` ``copy_aw_stall``
      - AW backpressure on the copy client
      - A copy of 33 K and 33 V lines (bursts of 32, 1, 32 and 1 beats) runs while AWREADY is held low until 2,000 cycles after its doorbell, once alone and once behind the record AW of a rejected descriptor. The AW that leads the port must wait through the block, and the four copy bursts must be accepted after the release.
+   * - ``test_coverage_cases.py`` ``every_job_shape``
+     - every job shape that the build accepts (27 at ``lanes64``, 9 at ``small``)
+     - One two-token job per format, head dimension and page size, over a range from token 3 to five tokens past the first page, eight slots at a time. A compressed job has its first block stored compressed by the model's encoder and its second block raw. Runs under ``make coverage`` only.
 
 Last run
 ~~~~~~~~
