@@ -391,6 +391,12 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
    * - ``test_coverage_cases.py`` ``every_job_shape``
      - every job shape that the build accepts (27 at ``lanes64``, 9 at ``small``)
      - One two-token job per format, head dimension and page size, over a range from token 3 to five tokens past the first page, eight slots at a time. A compressed job has its first block stored compressed by the model's encoder and its second block raw. Runs under ``make coverage`` only.
+   * - ``test_coverage_cases.py`` ``ring_size_codes``
+     - the ring SIZE codes 0 (two entries) and above 16 (2^16 entries) in ``sk_regs``
+     - Ring 0 is given the SIZE code 0 and ring 1 the code 20 before the engine is enabled. Five jobs go through ring 0, so that it wraps twice, with a job on ring 1 after each. Runs under ``make coverage`` only.
+   * - ``test_coverage_cases.py`` ``extreme_operands``
+     - FP32 sums that overflow to infinity and that fall below the normal range (``sk_fp32_add``), and a BF16 product with an infinite operand (``sk_bf16_mul``)
+     - Three decode jobs over 20 tokens at D=64. Token 3 holds K elements of 1.5e19, whose products with a query of 1.5e19 are finite but whose sums are not. Token 7 holds 2^-60 and 2^-60 (1 + 2^-7) in its first two elements, which cancel to 2^-127 against the query (2^-60, -2^-60). The third query has +infinity in element 5. Runs under ``make coverage`` only.
 
 Last run
 ~~~~~~~~
