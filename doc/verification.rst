@@ -401,7 +401,24 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
 Last run
 ~~~~~~~~
 
-The figures below come from ``make coverage BUILDS=small COVERAGE_SELECT=small-`` on 2026-12-21, with the design RTL and checkers of 93fceef (the design RTL is unchanged up to 881e028, and the walker property checker added in 2e953a8 was not in the instrumented build) and the tests of 881e028. The walker and the arrays have changed since (9033c24 and later), and the run was not repeated on them. The instrumented smallest build took 865 s to compile at three jobs on a machine loaded to about 20 on 8 cores. The run was stopped and resumed with ``SK_COVERAGE=1`` pytest batches on the same model, on at most three workers, with the bins that the previous run had not hit first and then the shortest items, until the time ran out. 60 items completed, all passing: the five directed cases above, 53 other small cases and mix seeds 1 and 2. Seven small cases did not run (``counters_after_run``, ``reset_in_mid_traffic``, ``migrations_with_held_translations``, ``migration_target``, ``migrate_under_running_jobs``, ``invalidations_under_load`` and ``chunked_prefill``), and no default-build item ran, because the instrumented default build did not fit in the time.
+The figures below come from a run on 2026-12-21 on the RTL and checkers of 0d292bf, with the runner, tests and coverage scripts of af4967e (``ring_size_codes`` and ``extreme_operands`` were added while the run went on). The steps of ``make coverage`` were taken one at a time, so that the order of the items could be chosen and the run could stop at a fixed time:
+
+.. code-block:: sh
+
+   export SK_COVERAGE=1 SK_BUILD_DIR=$PWD/build/coverage/sim
+   SK_BUILD_JOBS=3 python3 dv/tb/sk_tb/runner.py lanes64 &
+   SK_BUILD_JOBS=1 python3 dv/tb/sk_tb/runner.py small
+   SK_CASE_BUILDS="small lanes64" SK_BUILD_JOBS=1 python3 -m pytest -q -p no:cacheprovider NODE   # one per item, four at a time
+   python3 dv/coverage/merge.py --builds build/coverage/sim --out build/coverage
+   python3 dv/coverage/report.py build/coverage
+
+Both instrumented models were built at once, on a machine shared with synthesis and other simulations at a load average of 15 to 21 on 8 cores. ``lanes64`` took 647 s at three jobs and ``small`` 681 s at one job. The items ran from 09:01 to 11:20 UTC, at most four at a time, in this order: ``every_job_shape`` and the mix seeds at ``lanes64``, the four longest ``lanes64`` items, the seven small cases that the run before left out, the small cases that CI keeps, the other ``lanes64`` items from the shortest, and then the other small items from the shortest until 11:20. An instrumented item took 7 to 13 times as long as the same item of the plain default build takes in ``dv/durations.txt``, at either build, so ``make coverage`` stays outside CI.
+
+117 items completed, all passing: 69 simulations at ``lanes64`` (every top-level case but one, the three directed cases of ``test_coverage_cases.py`` and mix seeds 1 and 2), 41 at ``small`` (the three directed cases, the seven cases left out last time, the small cases that CI keeps, mix seeds 1 and 2 and 19 other cases) and the 7 tests that run without a simulator. The long measurements ran at ``lanes64`` as well: ``accuracy_against_fp64`` in 1,458 s, ``chunked_prefill`` in 1,828 s, ``migration_target`` in 817 s and ``utilization_target`` in 441 s. Their targets belong to the default build, so at this build they report their figures only. Merging the 110 runs took 190 s, and the run took 2 hours 33 minutes from the start of the builds to the report.
+
+30 items did not run, because they could not have finished by 11:20. ``growing_sequence`` at ``lanes64`` was left out for the same case at ``small``, which was shorter, so every top-level case ran on at least one build. These 29 small cases did not run, and each of them ran at ``lanes64``: ``abort_during_fence``, ``accuracy_against_fp64``, ``back_to_back_on_one_sequence``, ``changed_entry_seen_by_next_job``, ``compress_and_use``, ``compress_command``, ``compressed_truncated``, ``decode_long_context``, ``disable_lets_dispatched_jobs_finish``, ``drain_ring``, ``failures_with_new_rows``, ``fill_cut_by_invalidation``, ``format_mismatch``, ``four_walks_in_flight``, ``fp8_decode_and_prefill``, ``heavy_backpressure``, ``pause_and_drain_with_bursts_in_flight``, ``pause_ring``, ``ranges_inside_pages``, ``reset_release_on_clock_edge``, ``rewalk_of_invalid_entry``, ``rows_straddling_a_page_boundary``, ``sequence_reuse_and_table_move``, ``status_bits``, ``tail_page_migration``, ``utilization_head_dim_64``, ``utilization_short_contexts``, ``weighted_rings``, ``write_stalls_on_every_client``. The default build was not part of the run.
+
+The figures are those of both builds merged.
 
 .. list-table::
    :header-rows: 1
@@ -411,76 +428,130 @@ The figures below come from ``make coverage BUILDS=small COVERAGE_SELECT=small-`
      - Branches
      - Toggles
    * - ``rtl/append``
-     - 95.4% (206/216)
-     - 95.1%
-     - 91.1%
+     - 93.1% (285/306)
+     - 93.2%
+     - 90.6%
    * - ``rtl/arith``
-     - 98.1% (524/534)
-     - 92.9%
-     - 98.3%
-   * - ``rtl/common``
-     - 99.4% (312/314)
-     - 97.6%
-     - 94.2%
-   * - ``rtl/decoder``
-     - 96.0% (121/126)
-     - 96.5%
-     - 94.6%
-   * - ``rtl/fetch``
-     - 98.8% (159/161)
-     - 92.2%
-     - 85.7%
-   * - ``rtl/finalize``
-     - 100% (85/85)
-     - 98.1%
-     - 92.7%
-   * - ``rtl/qo``
-     - 95.1% (39/41)
-     - 98.5%
-     - 97.0%
-   * - ``rtl/queue``
-     - 99.0% (95/96)
-     - 98.1%
-     - 75.5%
-   * - ``rtl/ram``
-     - 38.9% (14/36)
-     - 72.0%
-     - 97.0%
-   * - ``rtl/regs``
-     - 96.5% (110/114)
-     - 96.0%
-     - 93.8%
-   * - ``rtl/score``
-     - 100% (50/50)
-     - 97.5%
+     - 98.5% (530/538)
      - 94.4%
+     - 98.5%
+   * - ``rtl/common``
+     - 99.4% (316/318)
+     - 97.6%
+     - 94.8%
+   * - ``rtl/decoder``
+     - 94.8% (199/210)
+     - 94.4%
+     - 94.8%
+   * - ``rtl/fetch``
+     - 98.9% (175/177)
+     - 95.1%
+     - 87.9%
+   * - ``rtl/finalize``
+     - 100% (116/116)
+     - 99.1%
+     - 94.5%
+   * - ``rtl/if``
+     - no lines
+     - no branches
+     - 86.0%
+   * - ``rtl/qo``
+     - 97.4% (74/76)
+     - 98.4%
+     - 96.7%
+   * - ``rtl/queue``
+     - 99.2% (130/131)
+     - 99.0%
+     - 75.4%
+   * - ``rtl/ram``
+     - 36.7% (22/60)
+     - 73.3%
+     - 97.8%
+   * - ``rtl/regs``
+     - 97.8% (176/180)
+     - 95.6%
+     - 95.6%
+   * - ``rtl/score``
+     - 100% (77/77)
+     - 97.0%
+     - 94.6%
    * - ``rtl/softmax``
      - 100% (60/60)
      - 98.9%
      - 98.3%
-   * - ``rtl/value``
-     - 100% (38/38)
-     - 100%
-     - 96.5%
-   * - ``rtl/walker``
-     - 100% (68/68)
-     - 98.1%
-     - 79.7%
-   * - ``rtl/if``, ``rtl/top``
+   * - ``rtl/top``
      - no lines
      - no branches
-     - 84.3%, 82.2%
+     - 82.6%
+   * - ``rtl/value``
+     - 100% (62/62)
+     - 99.1%
+     - 96.6%
+   * - ``rtl/walker``
+     - 100% (91/91)
+     - 98.6%
+     - 79.7%
    * - all RTL
-     - 97.0% (1,881/1,939)
-     - 95.8% (2,448/2,556)
-     - 91.3%
+     - 96.3% (2,313/2,402)
+     - 95.5% (3,150/3,298)
+     - 91.7% (128,406/140,062)
 
-Of the testbench bins, 43 of 60 were hit. The 17 others are job shapes at head dimension 128 and 256, which the smallest build rejects (one rejected BF16 shape at D=128 and P=16 was still counted when it was placed). Of the 47 checker cover points, 43 were hit, two were not and two cannot be hit (the every-ID points, see ``dv/coverage/unreachable.txt``). The two not hit are the AW stalls of the record client and the copy client. They were not reached even with AW blocked for 4,000 cycles while six rejected descriptors completed and four copies were queued. Whether either client can offer an AW while its slot in the arbiter is full has not been established.
+Each build on its own gave these totals. ``small`` leaves out the 29 cases above, so its figures are lower bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Items
+     - Lines
+     - Branches
+     - Toggles
+     - Testbench bins
+     - Cover points
+   * - ``lanes64``
+     - 69
+     - 97.2% (1,890/1,944)
+     - 96.1% (2,477/2,578)
+     - 91.8% (98,993/107,836)
+     - 60 of 60
+     - 43 of 45
+   * - ``small``
+     - 41
+     - 96.8% (1,878/1,940)
+     - 95.2% (2,434/2,558)
+     - 91.1% (95,731/105,098)
+     - 41 of 60
+     - 33 of 45
+
+At ``small`` the 17 shapes at head dimension 128 and 256 are rejected (one rejected BF16 shape at D=128 and P=16 is still counted when it is placed), and the statuses decode error and format mismatch and ten cover points were reached only by cases that did not run there.
+
+Every one of the 60 testbench bins was hit, the 27 job shapes included: ``every_job_shape`` and the other cases at ``lanes64`` reached the shapes at head dimension 128 and 256. Of the 47 checker cover points, 43 were hit and two cannot be hit (the every-ID points, see ``dv/coverage/unreachable.txt``). The AW stalls of the output and append clients were hit, by ``write_stalls_on_every_client`` at ``lanes64``. The two not hit are the AW stalls of the record client and of the copy client. Whether either client can offer an AW while its slot in the arbiter is full has not been established.
 
 Line coverage
 ~~~~~~~~~~~~~
 
-Line and branch coverage are counted per source file of ``rtl``, which holds one module. The checkers and the behavioural models of the RAM macros are excluded, each with its reason in ``dv/coverage/exclusions.txt``. A source that reaches less than 90% of its lines is listed in the README with its reason. The requirement is 90% of the lines and branches of the RTL, and the README gives the figures of the last run with its commit and date.
+Line and branch coverage are counted per source file of ``rtl``, which holds one module. The checkers and the behavioural models of the RAM macros are excluded, each with its reason in ``dv/coverage/exclusions.txt``. A module built with other parameters at the other build has points of its own, so the merged totals count the points of both builds. The requirement is 90% of the lines and branches of the RTL. These sources reached less than 90% of their lines in the last run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Lines
+     - Reason
+   * - ``sk_ram_1r1w.sv``, ``sk_ram_sp.sv``
+     - 38.5%, 33.3%
+     - The missed lines are the constant function ``pick_shape``, which chooses the macro shape during elaboration and never runs in simulation.
+   * - ``sk_log2.sv``, ``sk_recip.sv``
+     - 76.9%, 85.7%
+     - The missed lines handle zero, subnormal, infinite and (for log2) negative inputs and inputs below 1. The engine calls both with the row sum ``l``, which is at least 1 when it is finite, because the row maximum gets the weight 1.0, and is NaN when a score is NaN. The NaN lines were hit. The other inputs cannot come from the engine, so these lines cannot be reached at the top level.
+   * - ``sk_append_copy_wdata.sv``
+     - 69.2%
+     - Every missed line is an early ``return`` of the function ``stored_code``, which Verilator counts as never taken (see below). The function was entered 190 million times, and ``fp8_appends`` stores normal, saturated, NaN, zero and subnormal FP8 codes, which it checks against the model and by hand.
+   * - ``sk_append_copy_rows.sv``
+     - 89.5% (92.6% at ``lanes64``, 86.4% at ``small``, where ``failures_with_new_rows`` did not run)
+     - Three paths of the append row writer were not reached. The largest is the set-aside translation (``split``, ``aside``), taken when the walker epoch flips while an append holds a page translation that has issued some of its row writes and has more to write, which needs an invalidation of the appending sequence to land inside that window. The others are a stop while the writer waits for a held translation, and a bus error in the answer to an append's translation. All three are reachable from the ports, and no directed case for them was written in the time.
+
+Verilator 5.052 counts an early ``return`` inside a function as never taken, even when it is. ``dv/coverage/return_in_function.sv`` shows it: built with ``verilator --binary --coverage-line`` and run, it takes all three returns of ``size_code`` (the ring SIZE decoding of ``sk_regs``), and ``verilator_coverage --annotate`` still marks both early returns with a count of 0. ``ring_size_codes`` in ``dv/tests/test_coverage_cases.py`` writes the SIZE codes 0 and 20 and wraps a ring of two entries, so the early returns of ``size_code`` are taken in the design too.
 
 Lint and elaboration
 --------------------
