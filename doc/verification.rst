@@ -401,7 +401,7 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
 Last run
 ~~~~~~~~
 
-The figures below come from a run on 2026-12-21 on the RTL and checkers of 0d292bf, with the runner, tests and coverage scripts of af4967e (``ring_size_codes`` and ``extreme_operands`` were added while the run went on). The steps of ``make coverage`` were taken one at a time, so that the order of the items could be chosen and the run could stop at a fixed time:
+The figures below come from a run on 2026-12-21 on the RTL and checkers of 0d292bf, with the testbench of 0d292bf and the coverage changes that add ``lanes64``, ``test_coverage_cases.py`` and ``merge.py --only`` (``ring_size_codes`` and ``extreme_operands`` were added while the run went on). The RTL has changed since (the fetch fixes of 34d2d34 and 727dd84 among others), and the run was not repeated on it. ``copy_aw_stall`` in ``test_memory.py`` came after the run and is not in it. The steps of ``make coverage`` were taken one at a time, so that the order of the items could be chosen and the run could stop at a fixed time:
 
 .. code-block:: sh
 
