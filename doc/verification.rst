@@ -525,7 +525,7 @@ Each build on its own gave these totals. ``small`` leaves out the 29 cases above
 
 At ``small`` the 17 shapes at head dimension 128 and 256 are rejected (one rejected BF16 shape at D=128 and P=16 is still counted when it is placed), and the statuses decode error and format mismatch and ten cover points were reached only by cases that did not run there.
 
-Every one of the 60 testbench bins was hit, the 27 job shapes included: ``every_job_shape`` and the other cases at ``lanes64`` reached the shapes at head dimension 128 and 256. Of the 47 checker cover points, 43 were hit and two cannot be hit (the every-ID points, see ``dv/coverage/unreachable.txt``). The AW stalls of the output and append clients were hit, by ``write_stalls_on_every_client`` at ``lanes64``. The two not hit are the AW stalls of the record client and of the copy client. Whether either client can offer an AW while its slot in the arbiter is full has not been established.
+Every one of the 60 testbench bins was hit, the 27 job shapes included: ``every_job_shape`` and the other cases at ``lanes64`` reached the shapes at head dimension 128 and 256. Of the 47 checker cover points, 43 were hit and two cannot be hit (the every-ID points, see ``dv/coverage/unreachable.txt``). The AW stalls of the output and append clients were hit, by ``write_stalls_on_every_client`` at ``lanes64``. The two not hit are the AW stalls of the record client and of the copy client. The record client's stall cannot be hit, because the completion writer starts a record only after the previous record's W beat was taken, which needs that AW out of its arbiter slot, so the slot never fills. This is proved by ``sk_record_aw_writer`` (``doc/formal.rst``), and the point is listed in ``dv/coverage/unreachable.txt``. The copy client's stall needs three bursts of at most 66 beats together in its slot and buffer, which only a copy whose planes end in a short burst gives. ``copy_aw_stall`` does this and was added after the run. Run on its own on an instrumented smallest build of 7202e7b, it hit the copy stall point 3,078 times.
 
 Line coverage
 ~~~~~~~~~~~~~
