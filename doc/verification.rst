@@ -383,7 +383,7 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
      - pause and drain of a ring with jobs queued, running and holding bursts
      - A 300-token job and two more are queued on ring 1, and PAUSE, then DRAIN, is written once a KV burst of the ring's sequence is in flight. HEAD must stay put while the ring is paused, and every job announced before the drain must have its record before DRAINED is raised.
    * - ``test_memory.py`` ``write_stalls_on_every_client``
-     - AW and W backpressure on each write client
+     - AW and W backpressure on each write client, except the AW stall of the record and the copy client (see Coverage results)
      - Outputs, records, appends and copies run against an AW port that stalls 90% of the cycles and a W port that stalls 60%. AW is then blocked for 4,000 cycles while six descriptors with an unknown opcode are rejected and every ring announces a decode, an append across a page boundary and a copy. Every write ID must appear on the port.
    * - ``test_memory.py`` ``copy_aw_stall``
      - AW backpressure on the copy client
