@@ -371,6 +371,38 @@ Nine in ten violations are on M1 and M2, where the cells are reached and which c
 Layout results
 ~~~~~~~~~~~~~~
 
+The one layout of the current RTL that finished is the FP32 adder cell ``sk_fp32_add``, the building block of every adder tree. ``make layout LAYOUT_DESIGN=sk_fp32_add NUM_CORES=2`` ran on e999d31 on 2026-12-21 to the finish target in 637 s, on a machine loaded to about 15 on 8 cores. Its 100 pins need less die side than its cells, so the die was sized from the cells at 40% utilization (26.7 um side). ``syn/layout_report.py`` printed these figures and found every check met:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``sk_fp32_add``, e999d31
+   * - setup slack, WC
+     - 516.4 ps
+   * - hold slack, WC
+     - 8.1 ps
+   * - setup slack, BC
+     - 1,460.0 ps
+   * - hold slack, BC
+     - 11.3 ps
+   * - cell area
+     - 248.3 um2
+   * - utilization
+     - 41.0%
+   * - power
+     - 0.39 mW
+   * - flow run time and CPU time
+     - 8.9 min, 12.8 min
+   * - peak memory
+     - 1.57 GB (detailed routing)
+   * - router DRC violations
+     - 0
+   * - unrouted nets
+     - none
+
+No unit laid out to the end. The runs of ``sk_regs`` below stopped in detailed routing.
+
 ``make layout LAYOUT_BUILD=build/layout`` with ``NUM_CORES=3`` ran ``sk_regs`` on 0c3c320 (the RTL of main at 2bc752f with the die rule of Die size and pins) on 2026-12-21, first with ``LAYOUT_TARGET=grt`` and then again to the finish target, which went on from the global route. The flow sized the die from the cells to 91.9 um square and placed the 2,534 pins on M4 to M7, at least four tracks apart. Synthesis, floorplan, placement, clock tree and global routing took 21.6 minutes. Hold repair in the clock tree step added 1,269 buffers, and global routing used 21.1% of the routing resources with no overflow. A first detailed routing from 09:58 UTC was ended after six minutes at 4.3 GB, when the top-level run on the same machine took 15 GB. The second started at 10:19 UTC on a machine at a load of about 17 on 8 cores. Its first pass took 44.1 minutes and left 6,758 violations, and the second pass was ended at 11:11 UTC, three minutes in, because a second top-level timing run had started on the machine while the router held 7.8 GB. The layout therefore has no DRC count and is not signed off. The slack, area, utilization and power in its column were printed by ``syn/layout_report.py --stage grt`` after global routing.
 
 The second column is the run before the die rule. ``make layout LAYOUT_DESIGN=sk_regs NUM_CORES=3`` ran on 5164d9c (the RTL and scripts of 93fceef with the cell padding of 8bb956b) on 2026-12-21 from the flow's own synthesis, with ``sk_regs`` at its default parameters. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 19.4 minutes and global routing 6.6 minutes. Detailed routing started at 04:52 UTC, and its three threads got about one core between them while the shared machine ran at a load of 15 to 25 on 8 cores. The first pass took 72.7 minutes and left 6,921 violations. The second took 29.9 minutes, when the machine had emptied, and left 943. The run was ended at 06:35 UTC at the start of the third pass, because the working day had run out, so it has no DRC count.
