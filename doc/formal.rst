@@ -486,6 +486,12 @@ the full run ``make mutants MUTANT_BUDGET= MUTANT_JOBS=2`` on ``c70ced0`` (2026-
 which finished 59 of the 96 rows it then had, or of an earlier run against their unit
 tests on 2026-12-20 or 2026-12-21. No full run has been made of the present table.
 
+Rows 115, 122 and 123 were moved in ``0d292bf`` to the lines of ``e70505e``, which gave
+every per-row product valid of ``sk_value_mac`` and every per-copy read flag of
+``sk_value_vbuf`` a register of its own. The original line of each row matches its new
+line exactly, so the three mutants apply, but they have not run on that RTL. Their results above are those of
+the lines before the change.
+
 .. list-table::
    :header-rows: 1
 

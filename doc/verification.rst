@@ -283,9 +283,26 @@ The table gives the last ``make sweep`` result of every point. A point passes wh
      - bit-identical on its 18 jobs, the D=128 and D=256 decodes left out as the build allows
      - 22af40f, 2026-12-21
 
-The whole ``make sweep`` (``SWEEP_SIM_JOBS=2``) took 62 minutes on an 8-core machine shared with other runs. The RTL of 22af40f differs from main only in the abort walk of ``sk_queue_ring`` and the dispatcher's ``job_kill`` wiring. The sweep's jobs contain no abort and the wiring change alters no signal value, so the sweep was not run again on main.
+The whole ``make sweep`` (``SWEEP_SIM_JOBS=2``) took 62 minutes on an 8-core machine shared with other runs. The sweep has not been run on later RTL. Since 22af40f the RTL has changed in the abort walk of ``sk_queue_ring`` (a5396d3), the dispatcher's ``job_kill`` wiring (a61919e), the walker's answer to a failed table line read of a stale walk (9033c24), the per-row copies of the score and value arrays (09647ce, 1e770cf and e70505e), and the checkers (the walker property checker and the reset gating of every checker).
 
 The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs twelve top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
+
+Smallest-build runs
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Commit, date
+     - Result
+     - Duration
+   * - ``make test-small TEST_JOBS=3``
+     - 0d292bf, 2026-12-21
+     - 67 passed, none failed (65 top-level cases and mix seeds 1 and 2, all on the smallest build)
+     - 9,768 s (2 hours 43 minutes), of which 38 minutes for the build
+
+The run had nice 10 on an 8-core machine loaded to about 18 by other runs, so each simulation got about 4% of a core. It used 30 minutes of CPU time in all, build included, and at most 0.49 GB of memory. The item times that pytest reports are therefore not comparable with ``dv/durations.txt``.
 
 Coverage
 --------
