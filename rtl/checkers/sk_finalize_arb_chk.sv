@@ -234,8 +234,12 @@ module sk_finalize_arb_chk
     end
   end
 
+  // Disable on the sampled reset as well. When rst_n rises in the same time step as a clock
+  // edge, disable iff already sees it high while aw_ready is still sampled low from reset.
   assert_record_aw_ready :
-  assert property (record_early || client_aw_ready[RecordClient])
+  assert property (disable iff (!rst_n || !$sampled(
+      rst_n
+  ) || !reset_seen) record_early || client_aw_ready[RecordClient])
   else $error("record client saw AW back-pressure without offering early");
 
   // Backpressure on every client, written out because a generate loop shares one point
