@@ -177,11 +177,13 @@ The RAM inventory in the microarchitecture document lists every instance of both
 Top-level size
 --------------
 
-``make synth`` synthesizes ``sk_top`` at the default build (``LANES=512 MAX_HEAD_DIM=256 MAX_BURSTS=8 BTC_ENTRIES=256``), the largest there is, because it fits a 24 GB machine. Set ``SYNTH_TOP_PARAMS`` for another build, for example the smallest one. The default build on 8d851e0 took 1 hour 32 minutes in Yosys (5,497 s of CPU time, 2.0 GB peak), 3 minutes in the flow's step that writes the netlist database (11.9 GB peak) and about 11 minutes in OpenSTA (15.1 GB peak), 6,556 s in all. It has 3,499,268 cells, 549,407 um2 and 255,309 flops, with 178 macros.
+``make synth`` synthesizes ``sk_top`` at the default build (``LANES=512 MAX_HEAD_DIM=256 MAX_BURSTS=8 BTC_ENTRIES=256``), the largest there is, because it fits a 24 GB machine. Set ``SYNTH_TOP_PARAMS`` for another build, for example the smallest one. On 727dd84 the run took 4,911 s in the flow's synthesis step (Yosys and the step that writes the netlist database) and 5,654 s in all, with OpenSTA at about 15 GB at its peak, on a machine loaded to about 15 on 8 cores. The design has 3,527,388 cells, 554,675 um2 and 264,154 flops, with 178 macros.
 
-That run is of the RTL before 1e770cf, and it misses setup at WC by 5,219.6 ps. Every failing path ends in a multiplier of ``u_value_array.u_mac`` and goes through the one gate that formed the multipliers' valid from ``stage_valid`` and the job-end tag, the fan-out that 1e770cf replaced with a register per row and dimension. With the paths from the ``stage_valid`` registers left out, the worst path still came from the job-end tag into the same gate (-5,127.7 ps), so no other failing path could be seen on this netlist. ``sk_value_array`` alone on the fixed RTL meets setup with 873.0 ps. The default build was not synthesized again after the fix, so the top has no row of the current RTL at this size.
+It meets setup at WC with 950.4 ps of slack. The worst path runs from the P delay line of the softmax exponent stage into the first adder of the row-sum tree, 37 cells deep. Hold misses at BC by 1.3 ps on a path from a flop into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
 
-The smallest build (``SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'``) is a quicker check. With the modules of equal instances merged (see Flow set-up), the smallest build took 2,296 s in Yosys and about 6 minutes in OpenSTA, which peaked at about 7.7 GB. Its row is in the Results table. It meets setup at WC with 488.7 ps of slack, on a path inside the append engine's FP8 quantizer, and misses hold at BC by 1.3 ps on a path into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
+Three runs of the default build have been made. The first, on 8d851e0, missed setup by 5,219.6 ps through the one gate that formed the value-array multipliers' valid, which 1e770cf replaced with a register per row and dimension. The second, on e70505e, missed setup by 330.1 ps (TNS -144,714 ps). Every failing path ran from ``copy_ctx`` of the append engine through the valid and scale of the FP8 quantizer, which one gate in ``sk_append_copy_fill`` drove into all 32 lane cells (192 pins, 2,927 ps of slew). The lanes are kept modules in the top-level netlist, and ABC places no buffer on a net that leaves a module, so the unit run of ``sk_append_copy``, which is flat, had not shown the path. 13a77ea registers the quantizer inputs once per lane and adds a cycle to the quantizer. ``SYNTH_HIERARCHICAL=1 syn/run.sh sk_append_copy`` on 727dd84 then met setup with 1,086.7 ps, and the third run, on 727dd84, met it for the whole top.
+
+The smallest build (``SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'``) is a quicker check. With the modules of equal instances merged (see Flow set-up), the smallest build took 2,296 s in Yosys and about 6 minutes in OpenSTA, which peaked at about 7.7 GB. That run was made on 8d851e0 (the RTL of 93fceef) at the former period of 2780 ps and was not repeated, so its row is not in the Results table. It met setup at WC with 488.7 ps of slack, on a path inside the append engine's FP8 quantizer, and misses hold at BC by 1.3 ps on a path into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
 
 Before the merging, the same smallest build ran 3 hours 35 minutes in Yosys on the RTL of d96477c and then failed the flow's final ``check -assert`` on the two drivers of ``dispatch.job_kill`` (see Failing checks). ``make elab`` now reads both builds with the hierarchy kept, so such a fault is found in about a minute.
 
@@ -544,7 +546,9 @@ The detailed router of ``sk_regs`` already held 6 to 8.4 GB. How its memory grow
 Results
 -------
 
-The first table gives every synthesis run of the current RTL at the default parameters, as printed by ``python3 syn/summary.py rst --paths`` from the runs' ``summary.json`` files. Cells are leaf cells including macros, area is the standard-cell and macro area reported by Yosys, and flops count every flip-flop and latch cell. Macros are given as count and shape (``8x64x64`` is eight 64 x 64 macros). WNS is the worst setup slack at WC and hold the worst hold slack at BC, both in picoseconds. Paths that start at ``rst_n`` are not counted, see Constraints. Each row names the commit and the date of its run. The second table gives the three worst setup paths of every run with their logic depth, the number of cells between the start and the end point.
+The first table gives the synthesis runs of this release candidate at the default parameters, as printed by ``python3 syn/summary.py rst --paths`` from the runs' ``summary.json`` files, all at the 2777 ps period. Cells are leaf cells including macros, area is the standard-cell and macro area reported by Yosys, and flops count every flip-flop and latch cell. Macros are given as count and shape (``8x64x64`` is eight 64 x 64 macros). WNS is the worst setup slack at WC and hold the worst hold slack at BC, both in picoseconds. Paths that start at ``rst_n`` are not counted, see Constraints. Each row names the commit and the date of its run. The second table gives the three worst setup paths of every run with their logic depth, the number of cells between the start and the end point.
+
+``make synth-units`` ran on e70505e and ``make synth`` on e70505e and on 727dd84, on 2026-12-21. The RTL of e70505e differs from that of 727dd84 only in the fetch unit and the FP8 quantizer of the append engine, so ``sk_kv_fetch`` and ``sk_append_copy`` were run again on 727dd84 (``make synth-units SYNTH_UNITS="sk_kv_fetch sk_append_copy"``), and their rows are of that commit. The RTL of 727dd84 is the RTL of main after it, apart from the bound checkers, which synthesis does not read.
 
 .. list-table::
    :header-rows: 1
@@ -559,229 +563,229 @@ The first table gives every synthesis run of the current RTL at the default para
      - WNS WC ps
      - Hold BC ps
    * - ``sk_fp32_add``
-     - d96477c
-     - 2026-12-20
-     - 2055
-     - 228.4
+     - e70505e
+     - 2026-12-21
+     - 2195
+     - 243.5
      - 75
      - none
-     - 881.0
+     - 894.0
      - 26.9
    * - ``sk_fp32_mul``
-     - d96477c
-     - 2026-12-20
-     - 4328
-     - 512.7
+     - e70505e
+     - 2026-12-21
+     - 4539
+     - 538.8
      - 120
      - none
-     - 962.6
+     - 1018.6
      - 26.9
    * - ``sk_fp32_max``
-     - d96477c
-     - 2026-12-20
+     - e70505e
+     - 2026-12-21
      - 696
      - 81.6
      - 33
      - none
-     - 1591.0
+     - 1588.6
      - 26.9
    * - ``sk_bf16_mul``
-     - d96477c
-     - 2026-12-20
-     - 780
-     - 90.4
+     - e70505e
+     - 2026-12-21
+     - 824
+     - 96.2
      - 25
      - none
-     - 1252.1
+     - 1299.2
      - 26.9
    * - ``sk_bf16_round``
-     - d96477c
-     - 2026-12-20
+     - e70505e
+     - 2026-12-21
      - 102
      - 15.5
      - 17
      - none
-     - 1935.4
+     - 1933.0
      - 26.9
    * - ``sk_exp2``
-     - d96477c
-     - 2026-12-20
-     - 5998
-     - 728.0
+     - e70505e
+     - 2026-12-21
+     - 5956
+     - 723.8
      - 326
      - none
-     - 993.8
+     - 1012.2
      - 26.9
    * - ``sk_log2``
-     - d96477c
-     - 2026-12-20
-     - 6379
-     - 773.0
+     - e70505e
+     - 2026-12-21
+     - 6094
+     - 741.8
      - 356
      - none
-     - 985.6
+     - 949.9
      - 25.0
    * - ``sk_recip``
-     - d96477c
-     - 2026-12-20
-     - 6714
-     - 836.0
+     - e70505e
+     - 2026-12-21
+     - 6793
+     - 843.9
      - 373
      - none
-     - 1580.6
+     - 1559.1
      - 26.9
    * - ``sk_fp8_to_bf16``
-     - d96477c
-     - 2026-12-20
+     - e70505e
+     - 2026-12-21
      - 34
      - 3.1
      - 0
      - none
-     - 1425.1
+     - 1423.3
      - 18.9
    * - ``sk_fp8_quant``
-     - d96477c
-     - 2026-12-20
-     - 2081
-     - 236.8
+     - e70505e
+     - 2026-12-21
+     - 2073
+     - 235.2
      - 56
      - none
-     - 1248.5
+     - 1156.6
      - 26.9
    * - ``sk_fp32_add_tree``
-     - d96477c
-     - 2026-12-20
-     - 30323
-     - 3373.3
+     - e70505e
+     - 2026-12-21
+     - 31436
+     - 3493.3
      - 1103
      - none
-     - 600.3
+     - 653.7
      - 26.9
    * - ``sk_regs``
-     - d96477c
-     - 2026-12-20
-     - 22700
-     - 3226.6
+     - e70505e
+     - 2026-12-21
+     - 22750
+     - 3230.7
      - 4282
      - none
-     - 1675.4
+     - 1663.3
      - 26.9
    * - ``sk_queue_mgr``
-     - d96477c
+     - e70505e
      - 2026-12-21
-     - 45684
-     - 6186.2
-     - 6086
+     - 46347
+     - 6227.0
+     - 6090
      - none
-     - 882.6
+     - 1086.6
      - 13.7
    * - ``sk_finalize``
-     - d96477c
+     - e70505e
      - 2026-12-21
-     - 203987
-     - 29099.9
+     - 203567
+     - 29067.0
      - 26103
      - 8x128x64
-     - 551.7
+     - 510.8
      - 19.5
    * - ``sk_bt_walker``
-     - d96477c
-     - 2026-12-20
-     - 66251
-     - 10317.6
+     - e70505e
+     - 2026-12-21
+     - 66087
+     - 10320.8
      - 8211
      - 8x64x64
-     - 1020.0
+     - 1065.1
      - 7.5
    * - ``sk_softmax``
-     - 93fceef
+     - e70505e
      - 2026-12-21
-     - 135028
-     - 21683.0
+     - 136171
+     - 21790.1
      - 15936
      - 16x128x64
-     - 645.3
+     - 679.8
      - 7.3
    * - ``sk_comp_decoder``
-     - d96477c
+     - e70505e
      - 2026-12-21
-     - 165621
-     - 19016.3
+     - 165855
+     - 19050.5
      - 12059
      - none
-     - 1357.1
+     - 1319.3
      - 26.9
    * - ``sk_page_decoder``
-     - d96477c
-     - 2026-12-20
-     - 210280
-     - 25154.9
+     - e70505e
+     - 2026-12-21
+     - 212293
+     - 25415.5
      - 20275
      - none
-     - 1047.4
+     - 1192.4
      - 13.7
    * - ``sk_append_copy``
-     - d96477c
+     - 727dd84
      - 2026-12-21
-     - 292505
-     - 52357.6
-     - 36032
+     - 302279
+     - 53708.0
+     - 37641
      - 32x128x64 8x128x64 8x64x64
-     - 451.3
+     - 545.1
      - -22.3
    * - ``sk_qo_store``
-     - d96477c
+     - e70505e
      - 2026-12-21
-     - 107200
-     - 79197.1
+     - 107216
+     - 79196.8
      - 14551
      - 24x256x256
-     - 1613.5
+     - 1606.9
      - -4.9
    * - ``sk_kv_fetch``
-     - d96477c
-     - 2026-12-20
-     - 115722
-     - 42807.8
-     - 20807
+     - 727dd84
+     - 2026-12-21
+     - 115014
+     - 42714.6
+     - 20823
      - 8x256x256 18x128x64
-     - 1277.7
+     - 1108.1
      - -1.4
    * - ``sk_score_array``
-     - 9f386b3
+     - e70505e
      - 2026-12-21
-     - 864371
-     - 106288.6
-     - 45921
+     - 868620
+     - 106668.0
+     - 45941
      - 16x128x64
-     - 1077.7
+     - 1076.7
      - -16.6
    * - ``sk_value_array``
-     - 9f386b3
+     - e70505e
      - 2026-12-21
-     - 1083407
-     - 133398.4
-     - 42548
+     - 1062691
+     - 132717.7
+     - 42563
      - 32x128x64
-     - 873.0
+     - 870.6
      - -12.9
-   * - ``sk_top_LANES64_MAX_HEAD_DIM64_MAX_BURSTS1_BTC_ENTRIES16``
-     - 8d851e0
+   * - ``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256``
+     - e70505e
      - 2026-12-21
-     - 1745531
-     - 279300.8
-     - 200731
-     - 48x128x64 16x64x256 50x128x64 16x64x64
-     - 488.7
+     - 3522827
+     - 553858.5
+     - 262561
+     - 32x128x64 32x256x256 98x128x64 16x64x64
+     - -330.1
      - -1.3
    * - ``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256``
-     - 8d851e0
+     - 727dd84
      - 2026-12-21
-     - 3499268
-     - 549407.0
-     - 255309
+     - 3527388
+     - 554674.6
+     - 264154
      - 32x128x64 32x256x256 98x128x64 16x64x64
-     - -5219.6
+     - 950.4
      - -1.3
 
 .. list-table::
@@ -793,387 +797,419 @@ The first table gives every synthesis run of the current RTL at the default para
      - Start point
      - End point
    * - ``sk_fp32_add``
-     - 881.0
-     - 30
-     - ``in_b[27]``
-     - ``s1_magnitude[23]$_DFFE_PP_/D``
-   * -
-     - 886.7
-     - 31
-     - ``in_b[27]``
-     - ``s1_magnitude[25]$_DFFE_PP_/D``
-   * -
-     - 896.1
-     - 31
-     - ``in_b[27]``
-     - ``s1_magnitude[27]$_DFFE_PP_/D``
-   * - ``sk_fp32_mul``
-     - 962.6
+     - 894.0
      - 28
-     - ``in_b[8]``
+     - ``in_a[28]``
+     - ``s1_magnitude[27]$_DFFE_PP_/D``
+   * -
+     - 917.4
+     - 28
+     - ``in_a[28]``
+     - ``s1_magnitude[22]$_DFFE_PP_/D``
+   * -
+     - 925.2
+     - 28
+     - ``in_a[28]``
+     - ``s1_magnitude[11]$_DFFE_PP_/D``
+   * - ``sk_fp32_mul``
+     - 1018.6
+     - 26
+     - ``in_b[3]``
      - ``s1_partial_low[34]$_DFFE_PP_/D``
    * -
-     - 977.1
-     - 29
-     - ``in_a[1]``
-     - ``s1_partial_high[34]$_DFFE_PP_/D``
+     - 1027.8
+     - 26
+     - ``in_b[3]``
+     - ``s1_partial_low[31]$_DFFE_PP_/D``
    * -
-     - 981.2
-     - 28
-     - ``in_a[1]``
-     - ``s1_partial_high[31]$_DFFE_PP_/D``
+     - 1040.6
+     - 27
+     - ``in_a[3]``
+     - ``s1_partial_high[33]$_DFFE_PP_/D``
    * - ``sk_fp32_max``
-     - 1591.0
+     - 1588.6
      - 13
      - ``in_a[31]``
      - ``out_result[1]$_SDFFCE_PP0P_/D``
    * -
-     - 1591.0
+     - 1588.6
      - 13
      - ``in_a[31]``
      - ``out_result[2]$_SDFFCE_PP0P_/D``
    * -
-     - 1591.1
+     - 1588.7
      - 13
      - ``in_a[31]``
      - ``out_result[0]$_SDFFCE_PP0P_/D``
    * - ``sk_bf16_mul``
-     - 1252.1
-     - 21
-     - ``in_a[6]``
+     - 1299.2
+     - 20
+     - ``in_b[6]``
      - ``out_result[12]$_SDFFCE_PP0P_/D``
    * -
-     - 1252.1
-     - 21
-     - ``in_a[6]``
+     - 1299.2
+     - 20
+     - ``in_b[6]``
      - ``out_result[13]$_SDFFCE_PP0P_/D``
    * -
-     - 1252.3
-     - 21
-     - ``in_a[6]``
-     - ``out_result[15]$_SDFFCE_PP0P_/D``
+     - 1299.2
+     - 20
+     - ``in_b[6]``
+     - ``out_result[14]$_SDFFCE_PP0P_/D``
    * - ``sk_bf16_round``
-     - 1935.4
+     - 1933.0
      - 6
      - ``in_a[15]``
      - ``out_result[11]$_SDFFCE_PP1P_/D``
    * -
-     - 1946.4
+     - 1944.0
      - 6
      - ``in_a[15]``
      - ``out_result[13]$_SDFFCE_PP1P_/D``
    * -
-     - 1947.5
+     - 1945.1
      - 6
      - ``in_a[15]``
      - ``out_result[9]$_SDFFCE_PP1P_/D``
    * - ``sk_exp2``
-     - 993.8
-     - 28
-     - ``in_a[27]``
+     - 1012.2
+     - 29
+     - ``in_a[23]``
      - ``s1_fixed[29]$_DFFE_PP_/D``
    * -
-     - 1017.4
+     - 1063.7
      - 27
-     - ``in_a[27]``
+     - ``in_a[23]``
      - ``s1_fixed[28]$_DFFE_PP_/D``
    * -
-     - 1045.6
-     - 27
-     - ``in_a[27]``
-     - ``s1_fixed[26]$_DFFE_PP_/D``
+     - 1091.2
+     - 26
+     - ``in_a[23]``
+     - ``s1_fixed[30]$_SDFFCE_PN0P_/D``
    * - ``sk_log2``
-     - 985.6
-     - 28
-     - ``in_a[17]``
-     - ``u_poly.s1_curve_term[11]$_DFFE_PP_/D``
-   * -
-     - 989.7
-     - 27
-     - ``in_a[17]``
+     - 949.9
+     - 31
+     - ``in_a[18]``
      - ``u_poly.s1_curve_term[12]$_DFFE_PP_/D``
    * -
-     - 995.6
-     - 28
-     - ``in_a[17]``
+     - 955.8
+     - 30
+     - ``in_a[18]``
      - ``u_poly.s1_curve_term[13]$_DFFE_PP_/D``
-   * - ``sk_recip``
-     - 1580.6
-     - 24
-     - ``s5_estimate[5]$_DFFE_PP_/Q``
-     - ``s6_correction[11]$_DFFE_PP_/D``
    * -
-     - 1580.6
-     - 24
-     - ``s5_estimate[5]$_DFFE_PP_/Q``
+     - 968.5
+     - 30
+     - ``in_a[18]``
+     - ``u_poly.s1_curve_term[11]$_DFFE_PP_/D``
+   * - ``sk_recip``
+     - 1559.1
+     - 25
+     - ``s1_sig[3]$_DFFE_PP_/Q``
+     - ``s2_error[13]$_DFFE_PP_/D``
+   * -
+     - 1566.1
+     - 25
+     - ``s5_estimate[6]$_DFFE_PP_/Q``
      - ``s6_correction[13]$_DFFE_PP_/D``
    * -
-     - 1582.5
-     - 24
-     - ``s1_seed[3]$_DFFE_PP_/Q``
-     - ``s2_error[13]$_DFFE_PP_/D``
+     - 1571.0
+     - 25
+     - ``s5_error[6]$_DFFE_PP_/Q``
+     - ``s6_correction[14]$_DFFE_PP_/D``
    * - ``sk_fp8_to_bf16``
-     - 1425.1
+     - 1423.3
      - 4
      - ``in_code[2]``
      - ``out_result[12]``
    * -
-     - 1425.1
+     - 1423.3
      - 4
      - ``in_code[2]``
      - ``out_result[13]``
    * -
-     - 1447.6
+     - 1445.8
      - 4
      - ``in_code[5]``
      - ``out_result[5]``
    * - ``sk_fp8_quant``
-     - 1248.5
+     - 1156.6
      - 21
-     - ``in_value[5]``
-     - ``s1_product[28]$_DFFE_PP_/D``
+     - ``in_scale[3]``
+     - ``s1_product[25]$_DFFE_PP_/D``
    * -
-     - 1249.9
+     - 1178.8
      - 21
-     - ``in_value[5]``
+     - ``in_scale[3]``
      - ``s1_product[30]$_DFFE_PP_/D``
    * -
-     - 1274.7
+     - 1223.8
      - 21
-     - ``in_value[5]``
-     - ``s1_product[31]$_DFFE_PP_/D``
+     - ``in_scale[3]``
+     - ``s1_product[29]$_DFFE_PP_/D``
    * - ``sk_fp32_add_tree``
-     - 600.3
-     - 33
-     - ``in_data[282]``
-     - ``gen_level[0].gen_node[4].u_add.s1_magnitude[17]$_DFFE_PP_/D``
-   * -
-     - 603.1
+     - 653.7
      - 32
-     - ``in_data[26]``
-     - ``gen_level[0].gen_node[0].u_add.s1_magnitude[25]$_DFFE_PP_/D``
+     - ``in_data[154]``
+     - ``gen_level[0].gen_node[2].u_add.s1_magnitude[24]$_DFFE_PP_/D``
    * -
-     - 604.1
-     - 34
-     - ``in_data[410]``
-     - ``gen_level[0].gen_node[6].u_add.s1_magnitude[22]$_DFFE_PP_/D``
+     - 663.2
+     - 32
+     - ``in_data[154]``
+     - ``gen_level[0].gen_node[2].u_add.s1_magnitude[25]$_DFFE_PP_/D``
+   * -
+     - 667.5
+     - 33
+     - ``in_data[154]``
+     - ``gen_level[0].gen_node[2].u_add.s1_magnitude[8]$_DFFE_PP_/D``
    * - ``sk_regs``
-     - 1675.4
+     - 1663.3
      - 11
      - ``apb_paddr[3]``
-     - ``u_regs.g_slot[5].u_slot.generation[15]$_SDFFE_PN0P_/D``
+     - ``u_regs.g_slot[1].u_slot.generation[15]$_SDFFE_PN0P_/D``
    * -
-     - 1675.6
+     - 1663.3
      - 11
      - ``apb_paddr[3]``
      - ``u_regs.g_slot[2].u_slot.generation[15]$_SDFFE_PN0P_/D``
    * -
-     - 1677.5
+     - 1663.3
      - 11
      - ``apb_paddr[3]``
-     - ``u_regs.g_slot[4].u_slot.generation[15]$_SDFFE_PN0P_/D``
+     - ``u_regs.g_slot[3].u_slot.generation[15]$_SDFFE_PN0P_/D``
    * - ``sk_queue_mgr``
-     - 882.6
-     - 29
-     - ``cfg_ring[318]``
-     - ``u_queue_mgr.g_ring[0].u_ring.fetch_addr[63]$_DFF_P_/D``
+     - 1086.6
+     - 24
+     - ``cfg_cring[26]``
+     - ``u_queue_mgr.u_record.record_addr[63]$_DFF_P_/D``
    * -
-     - 905.0
-     - 28
-     - ``cfg_ring[318]``
-     - ``u_queue_mgr.g_ring[0].u_ring.fetch_addr[62]$_DFF_P_/D``
+     - 1105.2
+     - 26
+     - ``cfg_slot_gen[64]``
+     - ``u_queue_mgr.u_dispatch.u_arb.streak[4]$_SDFFE_PN0P_/D``
    * -
-     - 940.7
-     - 27
-     - ``cfg_ring[318]``
-     - ``u_queue_mgr.g_ring[0].u_ring.fetch_addr[61]$_DFF_P_/D``
+     - 1105.2
+     - 26
+     - ``cfg_slot_gen[64]``
+     - ``u_queue_mgr.u_dispatch.u_arb.streak[2]$_SDFFE_PN0P_/D``
    * - ``sk_finalize``
-     - 551.7
-     - 35
-     - ``o_rd_data[195]``
-     - ``u_finalize.u_norm.g_row[3].g_dim[0].u_mul.s1_partial_high[35]$_DFFE_PP_/D``
-   * -
-     - 562.3
-     - 37
-     - ``o_rd_data[132]``
-     - ``u_finalize.u_norm.g_row[2].g_dim[0].u_mul.s1_partial_high[35]$_DFFE_PP_/D``
-   * -
-     - 576.0
-     - 35
-     - ``o_rd_data[290]``
+     - 510.8
+     - 36
+     - ``o_rd_data[289]``
      - ``u_finalize.u_norm.g_row[4].g_dim[1].u_mul.s1_partial_low[33]$_DFFE_PP_/D``
+   * -
+     - 521.1
+     - 37
+     - ``o_rd_data[289]``
+     - ``u_finalize.u_norm.g_row[4].g_dim[1].u_mul.s1_partial_low[35]$_DFFE_PP_/D``
+   * -
+     - 536.8
+     - 36
+     - ``o_rd_data[289]``
+     - ``u_finalize.u_norm.g_row[4].g_dim[1].u_mul.s1_partial_high[34]$_DFFE_PP_/D``
    * - ``sk_bt_walker``
-     - 1020.0
-     - 24
+     - 1065.1
+     - 25
      - ``line_rd_rsp_data[448]``
-     - ``u_bt_walker.u_fence.in_use[1][5]$_SDFF_PN0_/D``
+     - ``u_bt_walker.u_fence.in_use[0][6]$_SDFF_PN0_/D``
    * -
-     - 1039.0
-     - 24
-     - ``line_rd_rsp_data[448]``
-     - ``u_bt_walker.u_fence.in_use[1][7]$_SDFF_PN0_/D``
-   * -
-     - 1057.8
+     - 1070.9
      - 24
      - ``line_rd_rsp_data[448]``
      - ``u_bt_walker.u_fence.in_use[1][6]$_SDFF_PN0_/D``
+   * -
+     - 1084.1
+     - 25
+     - ``line_rd_rsp_data[448]``
+     - ``u_bt_walker.u_fence.in_use[0][7]$_SDFF_PN0_/D``
    * - ``sk_softmax``
-     - 645.3
-     - 36
-     - ``ml_rd_l[17]``
-     - ``u_softmax.u_row.u_scale.s1_partial_high[32]$_DFFE_PP_/D``
+     - 679.8
+     - 34
+     - ``ml_rd_l[1]``
+     - ``u_softmax.u_row.u_scale.s1_partial_low[34]$_DFFE_PP_/D``
    * -
-     - 645.3
-     - 36
-     - ``ml_rd_l[17]``
-     - ``u_softmax.u_row.u_scale.s1_partial_high[34]$_DFFE_PP_/D``
+     - 695.4
+     - 33
+     - ``ml_rd_l[1]``
+     - ``u_softmax.u_row.u_scale.s1_partial_low[33]$_DFFE_PP_/D``
    * -
-     - 660.1
-     - 36
-     - ``ml_rd_l[17]``
-     - ``u_softmax.u_row.u_scale.s1_partial_high[35]$_DFFE_PP_/D``
+     - 695.6
+     - 34
+     - ``ml_rd_l[1]``
+     - ``u_softmax.u_row.u_scale.s1_partial_low[32]$_DFFE_PP_/D``
    * - ``sk_comp_decoder``
-     - 1357.1
-     - 28
+     - 1319.3
+     - 27
      - ``g_lane[9].u_lane.level[4]$_SDFFE_PP0P_/Q``
-     - ``g_lane[29].u_lane.word[31]$_SDFFCE_PP0P_/D``
+     - ``g_lane[30].u_lane.word[6]$_SDFFCE_PP0P_/D``
    * -
-     - 1358.6
-     - 28
+     - 1323.0
+     - 27
      - ``g_lane[9].u_lane.level[4]$_SDFFE_PP0P_/Q``
-     - ``g_lane[29].u_lane.word[19]$_SDFFCE_PP0P_/D``
+     - ``g_lane[30].u_lane.word[28]$_SDFFCE_PP0P_/D``
    * -
-     - 1362.0
-     - 28
-     - ``g_lane[9].u_lane.level[4]$_SDFFE_PP0P_/Q``
-     - ``g_lane[29].u_lane.word[22]$_SDFFCE_PP0P_/D``
-   * - ``sk_page_decoder``
-     - 1047.4
+     - 1325.4
      - 26
-     - ``ctx_ctx[574]``
-     - ``u_page_decoder.pre_count[1][31]$_DFF_P_/D``
-   * -
-     - 1088.7
-     - 25
-     - ``ctx_ctx[574]``
-     - ``u_page_decoder.pre_count[1][30]$_DFF_P_/D``
-   * -
-     - 1105.5
-     - 25
-     - ``ctx_ctx[1231]``
-     - ``u_page_decoder.pre_count[0][30]$_DFF_P_/D``
-   * - ``sk_append_copy``
-     - 451.3
-     - 38
-     - ``ctx_ctx[35]``
-     - ``u_append_copy.u_rows.u_fill.u_quant.g_lane[3].u_quant.s1_product[31]$_DFFE_PP_/D``
-   * -
-     - 451.7
-     - 38
-     - ``ctx_ctx[35]``
-     - ``u_append_copy.u_rows.u_fill.u_quant.g_lane[16].u_quant.s1_product[30]$_DFFE_PP_/D``
-   * -
-     - 455.1
-     - 38
-     - ``ctx_ctx[35]``
-     - ``u_append_copy.u_rows.u_fill.u_quant.g_lane[3].u_quant.s1_product[29]$_DFFE_PP_/D``
-   * - ``sk_qo_store``
-     - 1613.5
-     - 13
-     - ``ml_rd_ctx``
-     - ``u_qo_store.u_ml.ml.rd_m[0]$_DFFE_PP_/D``
-   * -
-     - 1613.5
-     - 13
-     - ``ml_rd_ctx``
-     - ``u_qo_store.u_ml.ml.rd_m[10]$_DFFE_PP_/D``
-   * -
-     - 1613.5
-     - 13
-     - ``ml_rd_ctx``
-     - ``u_qo_store.u_ml.ml.rd_m[11]$_DFFE_PP_/D``
-   * - ``sk_kv_fetch``
-     - 1277.7
-     - 19
-     - ``xlat_epoch``
-     - ``u_kv_fetch.u_copy.credits[6]$_SDFF_PN0_/D``
-   * -
-     - 1279.6
-     - 19
-     - ``xlat_epoch``
-     - ``u_kv_fetch.u_copy.credits[7]$_SDFF_PN1_/D``
-   * -
-     - 1289.4
+     - ``g_lane[9].u_lane.level[4]$_SDFFE_PP0P_/Q``
+     - ``g_lane[30].u_lane.word[17]$_SDFFCE_PP0P_/D``
+   * - ``sk_page_decoder``
+     - 1192.4
      - 21
+     - ``ctx_ctx[1230]``
+     - ``u_page_decoder.pre_skip[0][31]$_DFF_P_/D``
+   * -
+     - 1226.3
+     - 20
+     - ``ctx_ctx[1230]``
+     - ``u_page_decoder.pre_skip[0][30]$_DFF_P_/D``
+   * -
+     - 1240.2
+     - 22
+     - ``ctx_ctx[572]``
+     - ``u_page_decoder.pre_skip[1][30]$_DFF_P_/D``
+   * - ``sk_append_copy``
+     - 545.1
+     - 40
+     - ``cfg_frame_shift[0]``
+     - ``u_append_copy.u_copy.dst_base[63]$_DFFE_PP_/D``
+   * -
+     - 549.8
+     - 39
+     - ``cfg_frame_shift[3]``
+     - ``u_append_copy.u_rows.segment_addr[58]$_DFFE_PP_/D``
+   * -
+     - 552.0
+     - 39
+     - ``cfg_frame_shift[0]``
+     - ``u_append_copy.u_copy.u_write.addr[63]$_DFFE_PP_/D``
+   * - ``sk_qo_store``
+     - 1606.9
+     - 13
+     - ``ml_final_rd_row[0]``
+     - ``u_qo_store.u_ml.ml_final.rd_m[0]$_DFFE_PP_/D``
+   * -
+     - 1606.9
+     - 13
+     - ``ml_final_rd_row[0]``
+     - ``u_qo_store.u_ml.ml_final.rd_m[10]$_DFFE_PP_/D``
+   * -
+     - 1606.9
+     - 13
+     - ``ml_final_rd_row[0]``
+     - ``u_qo_store.u_ml.ml_final.rd_m[11]$_DFFE_PP_/D``
+   * - ``sk_kv_fetch``
+     - 1108.1
+     - 22
+     - ``cfg_kv_base[0]``
+     - ``u_kv_fetch.g_plane[0].u_issue.frame[63]$_DFFE_PP_/D``
+   * -
+     - 1177.9
+     - 20
+     - ``cfg_kv_base[0]``
+     - ``u_kv_fetch.g_plane[0].u_issue.frame[61]$_DFFE_PP_/D``
+   * -
+     - 1222.3
+     - 23
      - ``xlat_epoch``
-     - ``u_kv_fetch.g_plane[0].u_rob.u_items.storage[4][47]$_DFFE_PP_/D``
+     - ``u_kv_fetch.u_control.credits[7]$_SDFF_PN1_/D``
    * - ``sk_score_array``
-     - 1077.7
+     - 1076.7
      - 20
      - ``u_score_array/slice[1]$_SDFFE_PP0P_/Q``
      - ``k_ready``
    * -
-     - 1203.1
+     - 1215.7
      - 11
      - ``ctx_ctx[1313]``
      - ``k_ready``
    * -
-     - 1316.3
+     - 1313.3
      - 28
      - ``u_score_array/u_mac/g_row[0].acc_old[25]$_SDFFCE_PP0P_/Q``
      - ``u_score_array/u_mac/g_row[0].u_acc_add/s1_magnitude[21]$_DFFE_PP_/D``
    * - ``sk_value_array``
-     - 873.0
+     - 870.6
      - 9
      - ``v_tag[4]``
      - ``u_value_array/u_vbuf/g_bank[0].u_bank.g_macros.g_bank[0].g_slice[0].u_macro/g_128x64.u_macro/wdata_in[31]``
    * -
-     - 873.0
+     - 870.6
      - 9
      - ``v_tag[4]``
      - ``u_value_array/u_vbuf/g_bank[0].u_bank.g_macros.g_bank[1].g_slice[0].u_macro/g_128x64.u_macro/wdata_in[31]``
    * -
-     - 873.0
+     - 870.6
      - 9
      - ``v_tag[4]``
      - ``u_value_array/u_vbuf/g_bank[10].u_bank.g_macros.g_bank[0].g_slice[0].u_macro/g_128x64.u_macro/wdata_in[31]``
-   * - ``sk_top_LANES64_MAX_HEAD_DIM64_MAX_BURSTS1_BTC_ENTRIES16``
-     - 488.7
-     - 29
-     - ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q``
-     - ``u_append_copy.u_rows/u_fill/u_quant/g_lane[0].u_quant/s1_product[28]$_DFFE_PP_/D``
-   * -
-     - 488.7
-     - 29
-     - ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q``
-     - ``u_append_copy.u_rows/u_fill/u_quant/g_lane[10].u_quant/s1_product[28]$_DFFE_PP_/D``
-   * -
-     - 488.7
-     - 29
-     - ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q``
-     - ``u_append_copy.u_rows/u_fill/u_quant/g_lane[11].u_quant/s1_product[28]$_DFFE_PP_/D``
    * - ``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256``
-     - -5219.6
-     - 7
-     - ``u_value_array/u_mac/stage_valid[2]$_SDFF_PN0_/Q``
-     - ``u_value_array/u_mac/g_row[0].g_dim[0].g_token[0].u_mul/out_result[21]$_SDFFCE_PP0P_/D``
+     - -330.1
+     - 30
+     - ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q``
+     - ``u_append_copy.u_rows/u_fill/u_quant/g_lane[0].u_quant/s1_product[27]$_DFFE_PP_/D``
    * -
-     - -5219.6
-     - 7
-     - ``u_value_array/u_mac/stage_valid[2]$_SDFF_PN0_/Q``
-     - ``u_value_array/u_mac/g_row[0].g_dim[0].g_token[10].u_mul/out_result[21]$_SDFFCE_PP0P_/D``
+     - -330.1
+     - 30
+     - ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q``
+     - ``u_append_copy.u_rows/u_fill/u_quant/g_lane[10].u_quant/s1_product[27]$_DFFE_PP_/D``
    * -
-     - -5219.6
-     - 7
-     - ``u_value_array/u_mac/stage_valid[2]$_SDFF_PN0_/Q``
-     - ``u_value_array/u_mac/g_row[0].g_dim[0].g_token[11].u_mul/out_result[21]$_SDFFCE_PP0P_/D``
+     - -330.1
+     - 30
+     - ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q``
+     - ``u_append_copy.u_rows/u_fill/u_quant/g_lane[11].u_quant/s1_product[27]$_DFFE_PP_/D``
+   * - ``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256``
+     - 950.4
+     - 37
+     - ``u_softmax/u_exp/u_p_delay/g_pipe.data_pipe[0][684]$_DFFE_PP_/Q``
+     - ``u_softmax/u_row/u_tree.gen_level[0].gen_node[1].u_add/s1_magnitude[18]$_DFFE_PP_/D``
+   * -
+     - 950.9
+     - 37
+     - ``u_softmax/u_exp/u_p_delay/g_pipe.data_pipe[0][684]$_DFFE_PP_/Q``
+     - ``u_softmax/u_row/u_tree.gen_level[0].gen_node[0].u_add/s1_magnitude[18]$_DFFE_PP_/D``
+   * -
+     - 951.9
+     - 36
+     - ``u_softmax/u_exp/u_p_delay/g_pipe.data_pipe[0][684]$_DFFE_PP_/Q``
+     - ``u_softmax/u_row/u_tree.gen_level[0].gen_node[1].u_add/s1_magnitude[22]$_DFFE_PP_/D``
 
-The rows of the two arrays were run on 9f386b3, a local commit whose array RTL and flow files are those of main at 1e770cf and ce463a8 (``syn/summary.py stale`` finds them current there). The two ``sk_top`` rows were run on 8d851e0, the RTL of 93fceef with the flow of b2c6989, so the default build still has the value-array valid that 1e770cf replaced (see Top-level size). The ``sk_softmax`` row is of 93fceef. The other rows are of d96477c and were not run again, because the flow changes since then (module merging, layout settings) do not touch a flat unit.
+``sk_append_copy`` at 727dd84:
+
+* hold -22.3 ps at BC
+
+``sk_qo_store`` at e70505e:
+
+* hold -4.9 ps at BC
+
+``sk_kv_fetch`` at 727dd84:
+
+* hold -1.4 ps at BC
+
+``sk_score_array`` at e70505e:
+
+* hold -16.6 ps at BC
+
+``sk_value_array`` at e70505e:
+
+* hold -12.9 ps at BC
+
+``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256`` at e70505e:
+
+* -330.1 ps, 30 levels, ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q`` to ``u_append_copy.u_rows/u_fill/u_quant/g_lane[0].u_quant/s1_product[27]$_DFFE_PP_/D``
+* -330.1 ps, 30 levels, ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q`` to ``u_append_copy.u_rows/u_fill/u_quant/g_lane[10].u_quant/s1_product[27]$_DFFE_PP_/D``
+* -330.1 ps, 30 levels, ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q`` to ``u_append_copy.u_rows/u_fill/u_quant/g_lane[11].u_quant/s1_product[27]$_DFFE_PP_/D``
+* hold -1.3 ps at BC
+
+``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256`` at 727dd84:
+
+* hold -1.3 ps at BC
+
+
+The first ``sk_top`` row is of e70505e, before the FP8 quantizer fix, and the second is the release candidate (see Top-level size).
 
 Failing paths
 -------------
 
-Every run meets setup at WC except the default build of ``sk_top`` on 8d851e0, whose failing paths all go through the value-array valid that 1e770cf replaced (see Top-level size). Seven runs miss hold at BC before placement, all on paths into the write data of a macro with no cell in between:
+Every run in the Results table meets setup at WC, except the ``sk_top`` row of e70505e (see Top-level size). Six runs miss hold at BC before placement, all on paths into the write data of a macro with no cell in between:
 
 .. list-table::
    :header-rows: 1
@@ -1181,38 +1217,26 @@ Every run meets setup at WC except the default build of ``sk_top`` on 8d851e0, w
    * - Design
      - Commit
      - Hold BC ps
-     - Start point
-     - End point
    * - ``sk_append_copy``
-     - d96477c
+     - 727dd84
      - -22.3
-     - input ``copy_rd_rsp_data``
-     - ``wdata_in`` of the 128 x 64 macros in ``u_append_copy.u_copy.u_read.u_data``
    * - ``sk_score_array``
-     - 9f386b3
+     - e70505e
      - -16.6
-     - input ``k_data[0]``
-     - ``wdata_in`` of a 128 x 64 macro in ``u_score_array.u_tile_ram``
    * - ``sk_value_array``
-     - 9f386b3
+     - e70505e
      - -12.9
-     - input ``v_tag[7]``
-     - ``wdata_in`` of a 128 x 64 macro in ``u_value_array.u_vbuf``
    * - ``sk_qo_store``
-     - d96477c
+     - e70505e
      - -4.9
-     - input ``q_rd_rsp_data``
-     - ``wd_in`` of the fakeram7 256 x 256 macros in ``u_qo_store.u_q``
    * - ``sk_kv_fetch``
-     - d96477c
+     - 727dd84
      - -1.4
-     - ``u_kv_fetch.u_port0.r_error``
-     - ``wdata_in`` of a 128 x 64 macro in ``u_control.u_buffer``
-   * - ``sk_top``, default and smallest build
-     - 8d851e0
+   * - ``sk_top``, default build
+     - 727dd84
      - -1.3
-     - ``u_kv_fetch.u_port0.r_error``
-     - ``wdata_in`` of a 128 x 64 macro in ``u_kv_fetch.u_control.u_buffer``
+
+On earlier runs of the same RTL the start points were the unit inputs ``copy_rd_rsp_data``, ``k_data``, ``v_tag`` and ``q_rd_rsp_data`` and the flop ``u_kv_fetch.u_port0.r_error``, and the end points the ``wdata_in`` or ``wd_in`` pins of the macros in the copy read buffer, the K tile RAM, the V tile banks, the Q store and the fetch control buffer. The start and end points of the runs in this table were not read again.
 
 The fakeram7 and fakeregfile models have a hold time of 50 ps. A flop that drives a macro pin directly arrives after about 49 ps at the fast corner with an ideal clock, and an input port after 28 to 45 ps with its 20 ps minimum input delay. Inside ``sk_top`` the unit inputs above are driven by registers of the neighbouring units, so the top keeps only the register-to-macro class. The layout flow's hold repair buffers such nets, so the RTL is left as it is.
 
@@ -1224,7 +1248,5 @@ The flow refuses every flop array over 4096 bits, because such arrays must go th
 Known issues
 ------------
 
-* ``sk_top`` meets setup at the smallest build. The default build was synthesized on 8d851e0, the RTL before the value-array fix 1e770cf, and misses setup by 5,219.6 ps on the fan-out that the fix removed. It has not been synthesized on the current RTL.
-* The one-bit per-row flags that the arrays copy to cut fan-out (``k_valid``, ``k_row_valid`` and ``q_load_row`` in ``sk_score_mac``, ``read_done`` in ``sk_value_vbuf``, the product valid of ``sk_value_mac``) are written as vectors in one ``always_ff`` each, and the flow's ``opt_dff`` merges equal bits inside one register cell even with ``(* keep *)``. In the netlists of 9f386b3 they fall from 8 to 1 (16 to 8 for the product valid), while the wide K and V copies stay (4,096 flops each). Both arrays still meet setup at WC. Writing each bit in its own ``always_ff`` would keep them, which was tried on a small design only.
-* No layout of the current RTL has finished. Every run of ``sk_regs`` ended in detailed routing without a DRC count, so it is not signed off (see Layout results). With the pins spread over four layers the first pass still left 6,758 violations, nine in ten of them on M1 and M2 among the cells. No other unit and no build of ``sk_top`` was laid out (see What was not laid out).
-* Seven runs miss hold at BC before placement on paths into macro write data, see Failing paths. Only a layout of these units can show that hold repair closes them.
+* Six runs miss hold at BC before placement by 1.3 to 22.3 ps on paths into macro write data, see Failing paths. Only a layout of these units can show that hold repair closes them.
+* No unit has been laid out to the end. Every run of ``sk_regs`` ended in detailed routing without a DRC count, so it is not signed off (see Layout results). With the pins spread over four layers the first pass still left 6,758 violations, nine in ten of them on M1 and M2 among the cells. Only the FP32 adder cell ``sk_fp32_add`` was laid out to the end. No other unit and no build of ``sk_top`` was laid out (see What was not laid out).
