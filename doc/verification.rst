@@ -236,7 +236,21 @@ Every item is therefore near or below the aim of about 120 s on an idle machine.
 
 Of the five regression failures, three were faults of the testbench. An append write error armed on a page that an earlier open job still appended into took that job's write (default seed 3). A replay of an aborted job was compared with the model's first answer when the replay itself had been made stale by a slot rewrite (smallest seed 4). Both are fixed in 56753cf, and both seeds pass on it (the five failing items run again with ``SK_KEEP_BUILD=1`` on the same builds). In default seed 6 the replays of three aborted jobs on an FP8 sequence differed from the model's answer for their first run, while each matched the model at its replay. A repeated append can quantize its rows with the scales of another slot, which changes the stored rows, so since 8a2c077 a replay on an FP8 sequence is compared with the model at its replay only. Seed 6 passes on that change.
 
-The other two are faults of the design. In ``default-seed2`` (CI) and in regression seed 7 on the smallest build, the decode of the table line fault completed with success. The engine read the line, got SLVERR, read it again and used the second answer, while the interface specification makes an error response an error of the job. An invalidation of another sequence had marked the walk stale while its line read was in flight, and a stale walk was walked again whatever its response. 9033c24 fixes the walker, and ``default-seed2`` passes on it, so it is no longer listed in ``dv/known_issues.txt``. The other seeds that met the fault gave bus error as specified. In regression seed 7 on the default build the engine stopped dispatching attention jobs at about cycle 105,000. No AXI transaction was open, and the cycle watchdog stopped the run at cycle 156,032 with CTRL.ENABLE set, STATUS.IDLE clear and ring 3 at HEAD 6 and TAIL 11 with STATUS 0. Since 797bc40 the watchdog message gives CTRL, STATUS, CRING_TAIL and every ring's HEAD, TAIL and STATUS, read after 20,000 cycles without AXI progress. The fault is in the issue engines of the fetch unit (``sk_kv_fetch_issue``). The check step of a failed or killed job went to the job end without passing the job's slots in the translation table, and an empty job passes none either. A leftover slot was skipped only by the next job that did not own it, and the owner of a slot is told by its context and one generation bit, which repeats every second job of the context. In seed 7 a job of context 1 failed with bus error on the block-table line that always answers SLVERR, an empty job of context 1 and an empty job of context 0 followed, and the next job of context 1 (descriptor 1 of ring 1) took the failed slot for its own and waited for a usable translation for ever. Both planes stopped there, so descriptor 5 of ring 3, dispatched into context 0 behind it, never ran either. The watchdog message lists only four open jobs, which is why it named ring 3 alone. With the testbench of 0d292bf the item stalls in the same place on the RTL of a61919e and of 2e953a8 and passes on the RTL of 9033c24 and of 0d292bf. The fetch unit is the same in all four. The walker fix of 9033c24 removes one table line read at cycle 58,741, and the run then takes another path that does not meet the fault. 34d2d34 makes the check step of a dead job pass every slot of its context before the job end. The same generation bit let a slot whose translation answer was still out when its job ended come alive again for a later job of the context, and an error answer then failed that job. 727dd84 keeps such a slot dead until it is allocated again (fetch unit case ``late_error_answer_of_dead_job``, not reproduced at the top level). ``test_stall_cases.py`` (``failed_translation_then_empty_job``) and the fetch unit case ``failed_slot_after_empty_job`` hang on the RTL of a61919e and of 0d292bf and pass on 34d2d34, and regression seed 7 on the default build passes on 34d2d34 and on 727dd84 (147 descriptors in 152,186 cycles, 141 matched the model, no mismatch). On the RTL of a61919e with the testbench of 797bc40, smallest seed 7 still fails on the table line fault.
+The other two are faults of the design. In ``default-seed2`` (CI) and in regression seed 7 on the smallest build, the decode of the table line fault completed with success. The engine read the line, got SLVERR, read it again and used the second answer, while the interface specification makes an error response an error of the job. An invalidation of another sequence had marked the walk stale while its line read was in flight, and a stale walk was walked again whatever its response.
+
+9033c24 fixes the walker, and ``default-seed2`` passes on it, so it is no longer listed in ``dv/known_issues.txt``. The other seeds that met the fault gave bus error as specified. On the RTL of a61919e with the testbench of 797bc40, smallest seed 7 still fails on the table line fault.
+
+In regression seed 7 on the default build the engine stopped dispatching attention jobs at about cycle 105,000. No AXI transaction was open. The cycle watchdog stopped the run at cycle 156,032 with CTRL.ENABLE set, STATUS.IDLE clear and ring 3 at HEAD 6 and TAIL 11 with STATUS 0. Since 797bc40 the watchdog message gives CTRL, STATUS, CRING_TAIL and every ring's HEAD, TAIL and STATUS, read after 20,000 cycles without AXI progress.
+
+The fault is in the issue engines of the fetch unit (``sk_kv_fetch_issue``). The check step of a failed or killed job went to the job end without passing the job's slots in the translation table, and an empty job passes none either. A leftover slot was skipped only by the next job that did not own it. The owner of a slot is told by its context and one generation bit, which repeats every second job of the context.
+
+In seed 7 a job of context 1 failed with bus error on the block-table line that always answers SLVERR. An empty job of context 1 and an empty job of context 0 followed. The next job of context 1 (descriptor 1 of ring 1) then took the failed slot for its own and waited for a usable translation for ever. Both planes stopped there, so descriptor 5 of ring 3, dispatched into context 0 behind it, never ran either. The watchdog message lists only four open jobs, which is why it named ring 3 alone.
+
+With the testbench of 0d292bf the item stalls in the same place on the RTL of a61919e and of 2e953a8, and it passes on the RTL of 9033c24 and of 0d292bf. The fetch unit is the same in all four. The walker fix of 9033c24 removes one table line read at cycle 58,741, and the run then takes another path that does not meet the fault.
+
+34d2d34 makes the check step of a dead job pass every slot of its context before the job end. The same generation bit let a slot whose translation answer was still out when its job ended come alive again for a later job of the context, and an error answer then failed that job. 727dd84 keeps such a slot dead until it is allocated again (fetch unit case ``late_error_answer_of_dead_job``, not reproduced at the top level).
+
+``test_stall_cases.py`` (``failed_translation_then_empty_job``) and the fetch unit case ``failed_slot_after_empty_job`` hang on the RTL of a61919e and of 0d292bf and pass on 34d2d34. Regression seed 7 on the default build passes on 34d2d34 and on 727dd84 (147 descriptors in 152,186 cycles, 141 matched the model, no mismatch).
 
 Earlier runs of the testbench of 2fea556 and 93bf249 found two faults of the testbench (a migration copy retried before the repeat of the append that an abort had cut short, and a poison fill of a frame with an append into it still open), a third one in the handling of a one-shot append write error across the reset (fixed in 8ab4399), and the design fault in the ring's abort walk fixed in a5396d3, which left STATUS.ABORTING set after every job of the abort had completed.
 
