@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the cases 10 to 14. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The results of every covering test are in the test run of ``make test``, and failing ones are listed in the known issues of the README.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the cases 10 to 14. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Every covering test runs in ``make test``, except the Murphi models (``make model``) and the synthesis timing (``make synth-units``), which run outside it. A covering test that fails is listed in ``dv/known_issues.txt`` and in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +26,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A hit read from the cache RAM at cycle t leaves at t+2 with the new epoch after an invalidation at t+1, so it is never counted. A walk whose last beat returned at t fills at t+1 after the clear and installs a stale entry.
      - high
      - The hit decision samples valid bits and epoch in one stage and counts the translation there. A walk is in flight until its fill is written, and an invalidation marks every unfilled walk stale.
-     - Walker pipeline Murphi model (``make model``); walker unit tests ``inval_against_hit``, ``inval_against_fill`` and ``t3_lookup_meets_fill_write``; top test ``test_invalidation.invalidation_meets_walk``.
+     - Walker pipeline Murphi model (``make model``); walker unit tests ``inval_against_hit``, ``inval_against_fill`` and ``t3_lookup_meets_fill_write``; top tests ``test_invalidation.invalidation_meets_walk`` and ``test_block_table_cache.fill_cut_by_invalidation``.
    * - 4
      - Translations fetched ahead: counted from hand-over, an aborted job never uses them and the fence hangs. Counted from the first burst, a translation held 4,000 cycles (D=256, 64 rows, 64-token pages) is used after the fence completed. A fence that waits for held translations takes about 2,400 cycles, too slow for one migration per 1,024 cycles.
      - high
@@ -56,7 +56,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Compressed decoder: the request decision, a 32-way prefix count, the word multiplexer, the insertion shift and the merge in one cycle take about 2.8 ns, and every plane start needs 96 words in two steps.
      - medium
      - Requests are decided a step ahead with the worst-case code length so the routing is registered, the Rice parameter uses sums from two steps back, and the word FIFO holds at least eight beats and fills across plane boundaries.
-     - Codec unit test (back-to-back compressed planes, no bubble) and the decoder's synthesis timing (``make synth-units``); top test ``test_formats.compressed_decode``.
+     - Codec unit test ``decode_pages_back_to_back`` (compressed planes back to back, no output bubble) and the decoder's synthesis timing (``make synth-units``); top test ``test_formats.compressed_decode``.
    * - 10
      - A job is aborted, or fails, while its append write to page 7 waits for its write response. Releasing every translation at abort lets the invalidation complete, the host gives page 7 to another sequence, and the delayed write then overwrites that sequence's new row.
      - high
@@ -81,4 +81,4 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - A reset in mid-traffic leaves up to 512 read beats and a cut write burst owed by the interconnect. New reads reuse the IDs and take old beats as their data, and the interconnect takes the next write's data as the rest of the old burst.
      - high
      - The specification requires the attached AXI path to be reset together with the engine. To reset the engine alone, you clear CTRL.ENABLE, wait for STATUS.IDLE and then reset.
-     - Top test ``test_memory.reset_in_mid_traffic`` (memory path reset with the engine) and ``test_queue_control.disable_lets_dispatched_jobs_finish``; STATUS.IDLE port tracking in the queue manager unit test ``idle_and_job_kill``.
+     - Top test ``test_memory.reset_in_mid_traffic`` (memory path reset with the engine) and ``test_queue_control.disable_lets_dispatched_jobs_finish``; STATUS.IDLE port tracking in the queue manager unit test ``idle_and_job_kill`` and the top test ``test_registers.status_bits``.
