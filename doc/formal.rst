@@ -247,22 +247,27 @@ The walker checker as landed in commit ``2e953a8`` (2026-12-21) passed in the wa
 fetch unit tests (``python3 -m pytest dv/units/walker dv/units/fetch``, both builds of
 each), in the seven cases of ``dv/tests/test_invalidation.py``, the three cases of
 ``dv/tests/test_block_table_cache.py`` and seeds 1 and 2 of ``dv/tests/test_mix.py`` on the small
-build, and in ``make lint``. No default-build top-level test has run with it yet.
+build, and in ``make lint``. The local ``.ci/run`` on ``a0bbca1`` (2026-12-21) later ran
+``make test`` with it, and every default-build top-level case passed apart from the known
+issue of ``dv/known_issues.txt``.
 
-The record ready check as landed in commit ``4a49260`` (2026-12-21) passed in the finalize
+The record ready check as landed in commit ``27eb464`` (2026-12-21) passed in the finalize
 unit tests (``python3 -m pytest dv/units/finalize``, both builds) and in ``make lint-point``
 for the default and small builds. The control unit tests (``dv/units/ctrl``) also passed,
 but they do not contain the write master, so the check does not run there. Counts added to
 a copy of the checker showed that in the small finalize build the check was excused three
 times, covering all 751 cycles in which the record client saw ``aw_ready`` low, and was
 active in 27,825 cycles. On the small build, seeds 1 and 2 of ``test_mix`` and the
-``bad_descriptors`` case of ``test_queues`` passed with the check. No default-build
-top-level test has run with it yet.
+``bad_descriptors`` case of ``test_queues`` passed with the check. In the local
+``.ci/run`` on ``737cd71`` the check fired in ``reset_release_on_clock_edge``, because it
+was not held off on the sampled reset when the reset is released on a clock edge.
+``a0bbca1`` holds it off, and the local ``.ci/run`` on ``a0bbca1`` then passed ``make
+test`` (265 items passed and the one known issue failed as expected).
 
 Results
 -------
 
-The last full run of ``make formal`` is shown below. Every proof except the version check
+One full run of ``make formal`` is shown below. Every proof except the version check
 of the walker is unbounded. The reorder buffer and the walker translation property are
 proved by k-induction, the others by property-directed reachability (``abc pdr``).
 
@@ -375,14 +380,17 @@ proved by k-induction, the others by property-directed reachability (``abc pdr``
      - pass
      - 19 s
 
-The times are from ``make formal FORMAL_JOBS=2`` on commit ``72d93d0`` (2026-12-21), which
+The times are from ``make formal FORMAL_JOBS=2`` on commit ``157f2e6`` (2026-12-21), which
 passed all 20 proofs in 168 s. The machine was shared with other runs at a load of about
-18 to 20 on eight cores. A run on commit ``4a49260``, before the bound on the open record
+18 to 20 on eight cores. A run on commit ``27eb464``, before the bound on the open record
 count was added, passed all 20 proofs in 193 s at a similar load. Before the record slot
 proof existed, the same command passed the other 18 proofs in 297 s on commit ``105bdc7``
 at a similar load and in 149 s on commit ``66d9f39`` at a lower load. The reorder buffer
 proof with two regions, which took between 206 s and 920 s by ``abc pdr`` on earlier
 commits, now takes a few seconds.
+
+The local ``.ci/run`` passed all 20 proofs on ``737cd71`` in 93 s and on ``a0bbca1`` in
+104 s (2026-12-21), with ``make formal`` running beside ``make test`` on a shared machine.
 
 Sizes and limits
 ----------------
@@ -478,9 +486,9 @@ survives. Rows 90, 94, 119, 122, 123, 125 and 126 last ran on 2026-12-21 with ``
 scripts/mutants.py run --only <ids>`` on the RTL of ``93fceef``. The CI run ``make mutants
 MUTANT_JOBS=2 MUTANT_BUDGET=360`` on ``4d6eadb`` (2026-12-21) passed in 15 minutes on a
 machine loaded to about 17 on 8 cores. It killed its 22 rows, and the 6 cited proofs
-passed. The same run on ``225e8ef`` (the tree of ``b629e9e`` without the walker property
-checker) had passed in 39 minutes at a load of about 20, the proof of row 1 taking 1,720
-s. Rows 12, 101 and 80, whose unit tests gained the walker property checker, ran again on
+passed. The same run on the tree of ``b629e9e`` without the walker property checker, a
+commit that is not in the history, had passed in 39 minutes at a load of about 20, the
+proof of row 1 taking 1,720 s. Rows 12, 101 and 80, whose unit tests gained the walker property checker, ran again on
 the RTL and tests of ``406be0d`` and kept their results. The other rows keep the result of
 the full run ``make mutants MUTANT_BUDGET= MUTANT_JOBS=2`` on ``c70ced0`` (2026-12-21),
 which finished 59 of the 96 rows it then had, or of an earlier run against their unit
@@ -709,7 +717,8 @@ Known issues
 
 - On a heavily loaded machine the proof of mutant row 1 ran past the former 900 s limit,
   so ``make mutants`` failed there. The limit is now 2,400 s per proof. In the CI run of
-  ``make mutants`` on ``225e8ef``, on a machine loaded to about 20 on 8 cores, the proof
+  ``make mutants`` on the tree of ``b629e9e`` without the walker property checker, on a
+  machine loaded to about 20 on 8 cores, the proof
   took 1,720 s of it, so a heavier load can still make it time out.
 - The version check of the walker proof is bounded at depth 18 and has no simulation
   twin, because it needs the versions of the block table that the harness models. The
