@@ -481,19 +481,21 @@ Mutant results
 --------------
 
 The table holds 100 rows. Each row keeps the result of its last run, and the table below
-sums them up by unit. With every row at the result of its last run, 94 rows are killed,
-6 are proved equivalent and none survives. Rows 90, 94, 119, 122, 123, 125 and 126 last ran on 2026-12-21 with ``python3
-scripts/mutants.py run --only <ids>`` on the RTL of ``93fceef``. The CI run ``make mutants
-MUTANT_JOBS=2 MUTANT_BUDGET=360`` on ``4d6eadb`` (2026-12-21) passed in 15 minutes on a
-machine loaded to about 17 on 8 cores. It killed its 22 rows, and the 6 cited proofs
-passed. In the local ``.ci/run`` on ``a0bbca1``, whose RTL is that of the present design,
-``make mutants`` killed its 26 rows and the 6 cited proofs passed. The same run on the tree of ``b629e9e`` without the walker property checker, a
-commit that is not in the history, had passed in 39 minutes at a load of about 20, the
-proof of row 1 taking 1,720 s. Rows 12, 101 and 80, whose unit tests gained the walker
-property checker, ran again on the RTL and tests of ``406be0d`` and kept their results. The other rows keep the result of
-the full run ``make mutants MUTANT_BUDGET= MUTANT_JOBS=2`` on ``c70ced0`` (2026-12-21),
-which finished 59 of the 96 rows it then had, or of an earlier run against their unit
-tests on 2026-12-20 or 2026-12-21. No full run has been made of the present table.
+sums them up by unit. With every row at the result of its last run, 94 rows are killed, 6
+are proved equivalent and none survives. Rows 90, 94, 119, 122, 123, 125 and 126 last ran
+on 2026-12-21 with ``python3 scripts/mutants.py run --only <ids>`` on the RTL of
+``93fceef``. The CI run ``make mutants MUTANT_JOBS=2 MUTANT_BUDGET=360`` on ``4d6eadb``
+(2026-12-21) passed in 15 minutes on a machine loaded to about 17 on 8 cores. It killed
+its 22 rows, and the 6 cited proofs passed. The same run on the tree of ``b629e9e``
+without the walker property checker, a commit that is not in the history, had passed in 39
+minutes at a load of about 20, the proof of row 1 taking 1,720 s. In the local ``.ci/run``
+on ``a0bbca1``, whose RTL is that of the present design, ``make mutants`` killed its 26
+rows and the 6 cited proofs passed. Rows 12, 101 and 80, whose unit tests gained the
+walker property checker, ran again on the RTL and tests of ``406be0d`` and kept their
+results. The other rows keep the result of the full run ``make mutants MUTANT_BUDGET=
+MUTANT_JOBS=2`` on ``c70ced0`` (2026-12-21), which finished 59 of the 96 rows it then had,
+or of an earlier run against their unit tests on 2026-12-20 or 2026-12-21. No full run has
+been made of the present table.
 
 Rows 115, 122 and 123 were moved in ``0d292bf`` to the lines of ``e70505e``, which gave
 every per-row product valid of ``sk_value_mac`` and every per-copy read flag of
