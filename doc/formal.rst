@@ -721,8 +721,8 @@ Known issues
 - On a heavily loaded machine the proof of mutant row 1 ran past the former 900 s limit,
   so ``make mutants`` failed there. The limit is now 2,400 s per proof. In the CI run of
   ``make mutants`` on the tree of ``b629e9e`` without the walker property checker, on a
-  machine loaded to about 20 on 8 cores, the proof
-  took 1,720 s of it, so a heavier load can still make it time out.
+  machine loaded to about 20 on 8 cores, the proof took 1,720 s of it, so a heavier load
+  can still make it time out.
 - The version check of the walker proof is bounded at depth 18 and has no simulation
   twin, because it needs the versions of the block table that the harness models. The
   translation property that it checks end to end is proved unbounded, and its checker runs
