@@ -743,7 +743,7 @@ Query row ``r = u*G + h`` belongs to query token ``u`` (0 to qtok - 1) and head 
 Page formats
 ------------
 
-A plane holds P tokens of D elements. Element ``e = t*D + d`` of token ``t`` and dimension ``d``.
+A plane holds P tokens of D elements. Element ``e = t*D + d`` is dimension ``d`` of token ``t``.
 
 BF16
 ~~~~
