@@ -432,7 +432,7 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
 Last run
 ~~~~~~~~
 
-The figures below come from a run on 2026-12-21 on the RTL and checkers of 0d292bf, with the testbench of 0d292bf and the coverage changes that add ``lanes64``, ``test_coverage_cases.py`` and ``merge.py --only`` (``ring_size_codes`` and ``extreme_operands`` were added while the run went on). The RTL has changed since (the fetch fixes of 34d2d34 and 727dd84 among others), and the run was not repeated on it. ``copy_aw_stall`` in ``test_memory.py`` came after the run and is not in it. The steps of ``make coverage`` were taken one at a time, so that the order of the items could be chosen and the run could stop at a fixed time:
+The figures below come from a run on 2026-12-21 on the RTL and checkers of 0d292bf, with the testbench of 0d292bf and the coverage changes that add ``lanes64``, ``test_coverage_cases.py`` and ``merge.py --only`` (``ring_size_codes`` and ``extreme_operands`` were added while the run went on). The RTL has changed since (the fetch fixes of 34d2d34 and 727dd84 among others), and the run was not repeated on it. ``copy_aw_stall`` in ``test_memory.py``, ``failed_translation_then_empty_job`` in ``test_stall_cases.py`` and ``record_cycles_behind_other_writes`` in ``test_mix_cases.py`` came after the run and are not in it. The last one runs on the default build only, so ``make coverage`` runs it only when ``COVERAGE_BUILDS`` names ``default``. The steps of ``make coverage`` were taken one at a time, so that the order of the items could be chosen and the run could stop at a fixed time:
 
 .. code-block:: sh
 
@@ -447,7 +447,7 @@ Both instrumented models were built at once, on a machine shared with synthesis 
 
 117 items completed, all passing: 69 simulations at ``lanes64`` (every top-level case but one, the three directed cases of ``test_coverage_cases.py`` and mix seeds 1 and 2), 41 at ``small`` (the three directed cases, the seven cases left out last time, the small cases that CI keeps, mix seeds 1 and 2 and 19 other cases) and the 7 tests that run without a simulator. The long measurements ran at ``lanes64`` as well: ``accuracy_against_fp64`` in 1,458 s, ``chunked_prefill`` in 1,828 s, ``migration_target`` in 817 s and ``utilization_target`` in 441 s. Their targets belong to the default build, so at this build they report their figures only. Merging the 110 runs took 190 s, and the run took 2 hours 33 minutes from the start of the builds to the report.
 
-30 items did not run, because they could not have finished by 11:20. ``growing_sequence`` at ``lanes64`` was left out for the same case at ``small``, which was shorter, so every top-level case ran on at least one build. These 29 small cases did not run, and each of them ran at ``lanes64``: ``abort_during_fence``, ``accuracy_against_fp64``, ``back_to_back_on_one_sequence``, ``changed_entry_seen_by_next_job``, ``compress_and_use``, ``compress_command``, ``compressed_truncated``, ``decode_long_context``, ``disable_lets_dispatched_jobs_finish``, ``drain_ring``, ``failures_with_new_rows``, ``fill_cut_by_invalidation``, ``format_mismatch``, ``four_walks_in_flight``, ``fp8_decode_and_prefill``, ``heavy_backpressure``, ``pause_and_drain_with_bursts_in_flight``, ``pause_ring``, ``ranges_inside_pages``, ``reset_release_on_clock_edge``, ``rewalk_of_invalid_entry``, ``rows_straddling_a_page_boundary``, ``sequence_reuse_and_table_move``, ``status_bits``, ``tail_page_migration``, ``utilization_head_dim_64``, ``utilization_short_contexts``, ``weighted_rings``, ``write_stalls_on_every_client``. The default build was not part of the run.
+30 items did not run, because they could not have finished by 11:20. ``growing_sequence`` at ``lanes64`` was left out for the same case at ``small``, which was shorter, so every top-level case of the testbench of the run ran on at least one build. These 29 small cases did not run, and each of them ran at ``lanes64``: ``abort_during_fence``, ``accuracy_against_fp64``, ``back_to_back_on_one_sequence``, ``changed_entry_seen_by_next_job``, ``compress_and_use``, ``compress_command``, ``compressed_truncated``, ``decode_long_context``, ``disable_lets_dispatched_jobs_finish``, ``drain_ring``, ``failures_with_new_rows``, ``fill_cut_by_invalidation``, ``format_mismatch``, ``four_walks_in_flight``, ``fp8_decode_and_prefill``, ``heavy_backpressure``, ``pause_and_drain_with_bursts_in_flight``, ``pause_ring``, ``ranges_inside_pages``, ``reset_release_on_clock_edge``, ``rewalk_of_invalid_entry``, ``rows_straddling_a_page_boundary``, ``sequence_reuse_and_table_move``, ``status_bits``, ``tail_page_migration``, ``utilization_head_dim_64``, ``utilization_short_contexts``, ``weighted_rings``, ``write_stalls_on_every_client``. The default build was not part of the run.
 
 The figures are those of both builds merged.
 
