@@ -181,9 +181,9 @@ Top-level size
 
 It meets setup at WC with 950.4 ps of slack. The worst path runs from the P delay line of the softmax exponent stage into the first adder of the row-sum tree, 37 cells deep. Hold misses at BC by 1.3 ps on a path from a flop into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
 
-Three runs of the default build have been made. The first, on 8d851e0, missed setup by 5,219.6 ps through the one gate that formed the value-array multipliers' valid, which 1e770cf replaced with a register per row and dimension. The second, on e70505e, missed setup by 330.1 ps (TNS -144,714 ps). Every failing path ran from ``copy_ctx`` of the append engine through the valid and scale of the FP8 quantizer, which one gate in ``sk_append_copy_fill`` drove into all 32 lane cells (192 pins, 2,927 ps of slew). The lanes are kept modules in the top-level netlist, and ABC places no buffer on a net that leaves a module, so the unit run of ``sk_append_copy``, which is flat, had not shown the path. 13a77ea registers the quantizer inputs once per lane and adds a cycle to the quantizer. ``SYNTH_HIERARCHICAL=1 syn/run.sh sk_append_copy`` on 727dd84 then met setup with 1,086.7 ps, and the third run, on 727dd84, met it for the whole top.
+Three runs of the default build have been made. The first, on the RTL of 93fceef, missed setup by 5,219.6 ps through the one gate that formed the value-array multipliers' valid, which 1e770cf replaced with a register per row and dimension. The second, on e70505e, missed setup by 330.1 ps (TNS -144,714 ps). Every failing path ran from ``copy_ctx`` of the append engine through the valid and scale of the FP8 quantizer, which one gate in ``sk_append_copy_fill`` drove into all 32 lane cells (192 pins, 2,927 ps of slew). The lanes are kept modules in the top-level netlist, and ABC places no buffer on a net that leaves a module, so the unit run of ``sk_append_copy``, which is flat, had not shown the path. 13a77ea registers the quantizer inputs once per lane and adds a cycle to the quantizer. ``SYNTH_HIERARCHICAL=1 syn/run.sh sk_append_copy`` on 727dd84 then met setup with 1,086.7 ps, and the third run, on 727dd84, met it for the whole top.
 
-The smallest build (``SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'``) is a quicker check. With the modules of equal instances merged (see Flow set-up), the smallest build took 2,296 s in Yosys and about 6 minutes in OpenSTA, which peaked at about 7.7 GB. That run was made on 8d851e0 (the RTL of 93fceef) at the former period of 2780 ps and was not repeated, so its row is not in the Results table. It met setup at WC with 488.7 ps of slack, on a path inside the append engine's FP8 quantizer, and misses hold at BC by 1.3 ps on a path into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
+The smallest build (``SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'``) is a quicker check. With the modules of equal instances merged (see Flow set-up), the smallest build took 2,296 s in Yosys and about 6 minutes in OpenSTA, which peaked at about 7.7 GB. That run was made on the RTL of 93fceef at the former period of 2780 ps and was not repeated, so its row is not in the Results table. It met setup at WC with 488.7 ps of slack, on a path inside the append engine's FP8 quantizer, and misses hold at BC by 1.3 ps on a path into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
 
 Before the merging, the same smallest build ran 3 hours 35 minutes in Yosys on the RTL of d96477c and then failed the flow's final ``check -assert`` on the two drivers of ``dispatch.job_kill`` (see Failing checks). ``make elab`` now reads both builds with the hierarchy kept, so such a fault is found in about a minute.
 
@@ -499,7 +499,7 @@ What was not laid out
    * - ``sk_value_array``
      - 1,083,407
      - 32
-     - More than 140 hours. The cell counts of both arrays are those of their synthesis on 9f386b3 (2026-12-21).
+     - More than 140 hours. The cell counts of both arrays are those of their unit synthesis on 2026-12-21, on a commit that is not in the history of main.
    * - ``sk_score_array``
      - 864,371
      - 16
