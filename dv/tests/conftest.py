@@ -30,6 +30,10 @@ SMALL_BUILD_CASES = (
     "dv/tests/test_attention_smoke.py::test_attention_smoke[small-decode_and_masked_rows]",
     "dv/tests/test_decode.py::test_decode[small-decode_groups_dims_pages]",
     "dv/tests/test_formats.py::test_formats[small-compressed_decode]",
+    # Append corners
+    "dv/tests/test_append_cases.py::test_append_cases[small-flip_during_row_writes]",
+    "dv/tests/test_append_cases.py::test_append_cases[small-abort_while_writer_waits_for_translation]",
+    "dv/tests/test_append_cases.py::test_append_cases[small-table_line_error_for_append]",
     # Random mix
     "dv/tests/test_mix.py::test_mix[small-seed1]",
     "dv/tests/test_mix.py::test_mix[small-seed2]",
