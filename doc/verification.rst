@@ -299,7 +299,7 @@ The table gives the last ``make sweep`` result of every point. A point passes wh
 
 The whole ``make sweep`` (``SWEEP_SIM_JOBS=2``) took 62 minutes on an 8-core machine shared with other runs. The sweep has not been run on later RTL. Since 22af40f the RTL has changed in the abort walk of ``sk_queue_ring`` (a5396d3), the dispatcher's ``job_kill`` wiring (a61919e), the walker's answer to a failed table line read of a stale walk (9033c24), the per-row copies of the score and value arrays (09647ce, 1e770cf and e70505e), the FP8 quantizer inputs of the append engine (13a77ea), the translation slots of a dead job in the fetch unit (34d2d34 and 727dd84), and the checkers (the walker property checker, the record slot checks and the reset gating of every checker).
 
-The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs twelve top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
+The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs fifteen top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
 
 Smallest-build runs
 ~~~~~~~~~~~~~~~~~~~
@@ -428,6 +428,19 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
    * - ``test_coverage_cases.py`` ``extreme_operands``
      - FP32 sums that overflow to infinity and that fall below the normal range (``sk_fp32_add``), and a BF16 product with an infinite operand (``sk_bf16_mul``)
      - Three decode jobs over 20 tokens at D=64. Token 3 holds K elements of 1.5e19, whose products with a query of 1.5e19 are finite but whose sums are not. Token 7 holds 2^-60 and 2^-60 (1 + 2^-7) in its first two elements, which cancel to 2^-127 against the query (2^-60, -2^-60). The third query has +infinity in element 5. Runs under ``make coverage`` only.
+   * - ``test_append_cases.py`` ``flip_during_row_writes``
+     - the set-aside translation of the append row writer (``split`` and ``aside`` in ``sk_append_copy_rows``), which has no cover point
+     - A job appends 16 rows at D=64 that cross a 4 KiB boundary, so that one page takes four row bursts. An invalidation of its sequence is announced behind it, and its descriptor beat is held until 0 to 11 cycles after the job's last new-row beat, one round per offset, with fixed memory latencies. A round counts when some row bursts are accepted before the first table line read after the descriptor beat and the others only after that read returns. At least one round must count, and its offset is run once more with a migration of another block of the sequence and invalidate all. Every row burst accepted before that line read returned must have its write response before the invalidation's record.
+   * - ``test_append_cases.py`` ``abort_while_writer_waits_for_translation``
+     - a stop while the row writer waits for a held translation
+     - The same rounds, with every table line read after the job's first lookups held and the job's ring aborted 50 cycles after the new line read is issued. The job must complete aborted, and ERR_INFO, ERR_TAG and the ERROR interrupt must name it. No row write may be offered after the hold ends, and the invalidation must complete while the line read is still held. The step is then run again on the aborted ring and read back. The sweep stops after two rounds in which the abort met the writer between row writes.
+   * - ``test_append_cases.py`` ``table_line_error_for_append``
+     - a bus error in the answer to an append's translation
+     - Every read of the table line that holds the entry of the new rows answers SLVERR, for a cold page that the job also reads. Then every read answers DECERR, for the first block of a cold line behind a warm line whose pages are slowed by 600 cycles, to keep the fetch at the first blocks while the append looks its page up. The job must complete with bus error and write no row, ERR_INFO, ERR_TAG and the ERROR interrupt must name it, and its record must follow all its data transfers. The step run again with the line readable must match the model.
+
+The three append cases compare their rows, records and following jobs with the model, and take the statuses from the interface specification (Failed and aborted jobs, Translation and the invalidation fence). The memory model answers every error with SLVERR, so the DECERR round changes the response code on read port 0 while it runs. On both shipped builds the flip fell between row writes at offsets 0 to 4. The two K bursts were accepted, the next line read of the sequence followed 16 cycles after the descriptor beat, and the two V bursts waited for its return. The invalidation's record came after the K responses and before the V responses. The row writer therefore sets a partly used translation aside and looks the page up again, as the fetch does, and does not go on writing with it as Microarchitecture (Translation counting and the fence) says.
+
+``python3 -m pytest -q dv/tests/test_append_cases.py -n 2`` passed all six items (the three cases on both shipped builds) on the RTL of f9fb424 on 2026-12-21, in 75 s of wall time on a machine shared with other runs.
 
 Last run
 ~~~~~~~~
@@ -580,7 +593,7 @@ Line and branch coverage are counted per source file of ``rtl``, which holds one
      - Every missed line is an early ``return`` of the function ``stored_code``, which Verilator counts as never taken (see below). The function was entered 190 million times, and ``fp8_appends`` stores normal, saturated, NaN, zero and subnormal FP8 codes, which it checks against the model and by hand.
    * - ``sk_append_copy_rows.sv``
      - 89.5% (92.6% at ``lanes64``, 86.4% at ``small``, where ``failures_with_new_rows`` did not run)
-     - Three paths of the append row writer were not reached. The largest is the set-aside translation (``split``, ``aside``), taken when the walker epoch flips while an append holds a page translation that has issued some of its row writes and has more to write, which needs an invalidation of the appending sequence to land inside that window. The others are a stop while the writer waits for a held translation, and a bus error in the answer to an append's translation. All three are reachable from the ports, and no directed case for them was written in the time.
+     - Three paths of the append row writer were not reached in that run. The largest is the set-aside translation (``split``, ``aside``), taken when the walker epoch flips while an append holds a page translation that has issued some of its row writes and has more to write, which needs an invalidation of the appending sequence to land inside that window. The others are a stop while the writer waits for a held translation, and a bus error in the answer to an append's translation. The cases of ``dv/tests/test_append_cases.py`` (see Directed cases) came after the run and reach all three. Run alone on an instrumented smallest build of the RTL of f9fb424, the flip and abort cases toggled ``split``, ``aside``, ``aside_want`` and ``release_aside``, and the line error case did not. The line error case toggled ``error_due`` of the row writer and ``rsp_bus_error`` of the translation answers, and the other two did not. ``stop`` toggled in the abort and line error cases only. The three cases alone reached 74 of the 81 line points of the source. The whole suite has not been run under ``make coverage`` with them.
 
 Verilator 5.052 counts an early ``return`` inside a function as never taken, even when it is. ``dv/coverage/return_in_function.sv`` shows it: built with ``verilator --binary --coverage-line`` and run, it takes all three returns of ``size_code`` (the ring SIZE decoding of ``sk_regs``), and ``verilator_coverage --annotate`` still marks both early returns with a count of 0. ``ring_size_codes`` in ``dv/tests/test_coverage_cases.py`` writes the SIZE codes 0 and 20 and wraps a ring of two entries, so the early returns of ``size_code`` are taken in the design too.
 
