@@ -845,7 +845,7 @@ Translation and the invalidation fence
 
 The engine caches block-table entries, tagged by sequence, layer, KV head and logical block. A miss reads the 64-byte line of eight entries that holds the entry and installs only the valid entries of that line. A lookup answered by an invalid entry reads the line once more before the job fails with invalid translation, so you can allocate pages for a growing sequence without invalidating.
 
-An invalidation by sequence removes every cached entry of that sequence (all layers and KV heads); invalidate all removes every entry. The invalidation completes, and its record is written, once every transaction that the engine issued with a translation obtained before the invalidation has its last read beat or write response. Translations held for later use and not yet used are discarded and looked up again, and a plane partly read when the invalidation takes effect continues with a fresh translation. If the entry's format or compressed length has changed for such a plane, the job fails with format mismatch.
+An invalidation by sequence removes every cached entry of that sequence (all layers and KV heads); invalidate all removes every entry. The invalidation completes, and its record is written, once every transaction that the engine issued with a translation obtained before the invalidation has its last read beat or write response. Translations held for later use and not yet used are discarded and looked up again, and a plane partly read when the invalidation takes effect continues with a fresh translation. The same holds for the rows of an append partly written to a page: the remaining rows are written with a fresh translation. If the entry's format or compressed length has changed for such a plane, the job fails with format mismatch.
 
 Host procedures
 ~~~~~~~~~~~~~~~

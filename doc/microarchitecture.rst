@@ -518,7 +518,7 @@ The fence takes an invalidation in cycle t and applies it in cycle t+1. In that 
 
 The fetch engine releases a translation when both ports have finished its slot and no burst of it is outstanding, or, for a dead job, as soon as nothing of it is outstanding. It compares each held translation with the walker epoch in each cycle. An old-epoch translation that has issued nothing is released and asked again. One that has issued bursts and has work left is split. Its old part stays counted until those bursts return, and the slot asks again and resumes the plane in the new page after the beats already issued. A burst is therefore never issued with an old-epoch translation after the fetch has seen the flip. The fence waits only for bursts already issued.
 
-The append engine holds at most two translations. It releases one after the last write response of its segments, or at once when the translation is unused and stale or the job has stopped. A stale unused translation is asked again. Unlike the fetch, the append engine keeps writing with an old-epoch translation that has already issued a write, so a fence can also wait for the rest of that page's append writes.
+The append engine holds at most two translations. It releases one after the last write response of its segments, or at once when the translation is unused and stale or the job has stopped. A stale unused translation is asked again. An old-epoch translation that has issued writes and has rows left is split as in the fetch. Its old part is set aside and stays counted until the write responses of the bursts already issued have returned, and the slot asks again and writes the remaining rows with the new translation. An append write is therefore never issued with an old-epoch translation after the engine has seen the flip.
 
 Decisions taken for the fence, the faults the models found and the test scenarios are in Translation fence models.
 
