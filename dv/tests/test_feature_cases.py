@@ -25,14 +25,15 @@ from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 ENTRIES_PER_LINE = LINE_BYTES // ENTRY_BYTES
 WAYS = 4
-TILE_TOKENS = 16
 SLICE_ELEMENTS = 32
 
 # Slow memory of the burst case: 400 to 600 cycles, so that eight bursts cannot cover the latency
 SLOW_LATENCY = 400
 SLOW_JITTER = 200
 
-# Pages at each end of a long decode left out of the rate window, for the ROB filling and emptying
+# Decode rate window: the last pages of a long decode but the final ones, once the ROB has filled
+RATE_TOKENS = 2048
+RATE_WINDOW_PAGES = 48
 RATE_MARGIN_PAGES = 8
 RATE_TOLERANCE = 0.01
 
@@ -54,7 +55,7 @@ def kv_reads(bench, frames, port=None):
     found = []
     for frame in sorted(frames):
         start = bench.host.pages.frame_address(frame)
-        found += [txn for txn in bench.reads_of(start, size, ids=KV_READ_IDS, ports=ports)]
+        found += bench.reads_of(start, size, ids=KV_READ_IDS, ports=ports)
     return found
 
 
@@ -151,7 +152,7 @@ async def two_resident_contexts(dut):
     # Hold the third job back until one of the two has streamed its last KV beat
     freed = min(first["last_kv"], second["last_kv"])
     if third["query"] <= freed:
-        problems.append(f"the third job read its Q at cycle {third['query']}, while both contexts were held (first last KV beat at {freed})")
+        problems.append(f"the third job read its Q at cycle {third['query']}, while both contexts were held (earlier last KV beat at {freed})")
     bench.log.info("overlap: second Q read %d cycles before the first job's last KV beat, third Q read %d cycles after a context could free", first["last_kv"] - second["query"], third["query"] - freed)
     final_check(bench, problems, "two resident contexts")
     await env.finish()
@@ -258,6 +259,8 @@ async def block_table_cache_ways_and_entries(dut):
     await run_alone(bench, 3, InvalidateDescriptor(tag=bench.host.take_tag()), label="invalidate all")
 
     # Give eight sequences one valid entry each, all in one set
+    # The set index is the XOR of the low bits of block, layer, KV head and sequence, so sequences 64 apart
+    # share a set at every cache size, and a table line with one valid entry installs that entry alone.
     keys = []
     for number in range(2 * WAYS):
         seq = bench.host.new_sequence(5 + number * 64, config)
@@ -273,7 +276,8 @@ async def block_table_cache_ways_and_entries(dut):
 
         return run
 
-    # Walk the set through four ways, then four more keys, which displace all four
+    # Fill the four ways, then evict all four
+    # Four evictions by a round-robin victim take every way once, wherever the victim starts.
     await count_phase(bench, "four keys of one set, cold", visit(first), 0, WAYS, problems)
     await count_phase(bench, "the same four keys again", visit(first), WAYS, 0, problems)
     await count_phase(bench, "four more keys of the set", visit(second), 0, WAYS, problems)
@@ -286,6 +290,12 @@ async def block_table_cache_ways_and_entries(dut):
 # Page decode rate
 
 
+def answer_in_order(port):
+    """Return read bursts in the order of their AR, so that no page waits behind a later one."""
+    eligible = port._eligible
+    port._eligible = lambda cycle: sorted(eligible(cycle), key=lambda burst: burst.txn.issue_cycle)[:1]
+
+
 def compress_sequence(bench, seq):
     """Store every block of seq as the model encoder's compressed planes."""
     planes = np.stack([bench.host.read_plane(seq, block, plane).ravel() for block in range(len(seq.entries)) for plane in (0, 1)])
@@ -295,14 +305,19 @@ def compress_sequence(bench, seq):
 
 
 def decode_rate(bench, seq, port):
-    """Elements per cycle and R beats per cycle on one port, between the first beats of two pages away from the ends."""
+    """Elements per cycle and R beats per cycle on one port, between the first beats of two pages near the end.
+
+    The port runs ahead of the decoder until the ROB is full, and from then on it
+    takes beats only as fast as the decoder frees regions.
+    """
     pages = {entry.page: block for block, entry in enumerate(seq.entries)}
     size = 1 << bench.host.pages.frame_shift
     first = {}
     for txn in kv_reads(bench, pages, port):
         block = pages[(txn.addr - bench.host.pages.kv_base) // size]
         first[block] = min(first.get(block, txn.first_cycle), txn.first_cycle)
-    low, high = RATE_MARGIN_PAGES, len(seq.entries) - RATE_MARGIN_PAGES
+    high = len(seq.entries) - RATE_MARGIN_PAGES
+    low = high - RATE_WINDOW_PAGES
     cycles = first[high] - first[low]
     elements = (high - low) * seq.page * seq.config.head_dim
     beats = sum(txn.length for txn in kv_reads(bench, pages, port) if low <= pages[(txn.addr - bench.host.pages.kv_base) // size] < high)
@@ -314,33 +329,34 @@ async def page_decode_rate(dut):
     reads = ReadPortConfig(latency=0)
     writes = WritePortConfig(b_latency=2)
     env, bench = await start_bench(dut, read_config=reads, write_config=writes)
+    for port in (env.mem.r0, env.mem.r1):
+        answer_in_order(port)
     rng = np.random.default_rng(304)
     head_dim = head_dim_for_build(128)
-    lanes = plusarg_int("sk_lanes", 512)
-    group = max(1, lanes // 64)
-    formats = {"BF16": SlotConfig(head_dim=head_dim, group=group, page=16), "FP8": SlotConfig(head_dim=head_dim, group=group, page=16, fp8=True, k_scale=0.25, v_scale=2.0)}
-    await bench.program_slot(0, formats["BF16"])
-    await bench.program_slot(1, formats["FP8"])
+    # Give each job one row group, so that the arrays take a slice per cycle
+    group = plusarg_int("sk_lanes", 512) // 64
+    bf16 = SlotConfig(head_dim=head_dim, group=group, page=16)
+    fp8 = SlotConfig(head_dim=head_dim, group=group, page=16, fp8=True, k_scale=0.25, v_scale=2.0)
+    await bench.program_slot(0, bf16)
+    await bench.program_slot(1, fp8)
     problems = []
 
-    # One long decode of each format, run alone
-    for number, name in enumerate(("BF16", "FP8", "compressed")):
-        slot = 1 if name == "FP8" else 0
-        config = formats["FP8" if name == "FP8" else "BF16"]
+    # Run one long decode of each format alone
+    for number, (name, slot, config) in enumerate((("BF16", 0, bf16), ("FP8", 1, fp8), ("compressed", 0, bf16))):
         seq = bench.host.new_sequence(50 + number, config)
-        bench.host.fill_random(seq, 1024, rng)
+        bench.host.fill_random(seq, RATE_TOKENS, rng)
         if name == "compressed":
             compress_sequence(bench, seq)
         await run_alone(bench, 0, bench.attention(seq, slot, rng, qtok=1, start=0, end=seq.length), label=f"{name} decode over {seq.length} tokens, D={head_dim}, {group} rows")
 
-        # Compare with 32 elements per cycle, less one cycle per compressed plane
+        # Compare with 32 elements per cycle, allowing one more cycle per compressed plane
         steps = seq.page * head_dim // SLICE_ELEMENTS
         expected = SLICE_ELEMENTS * (steps / (steps + 1) if name == "compressed" else 1.0)
         for port in (env.mem.r0, env.mem.r1):
             rate, beat_rate = decode_rate(bench, seq, port)
-            figure(bench.log, f"page decode rate, {name} D={head_dim} P={seq.page}, {port.name}: {rate:.2f} elements and {beat_rate:.3f} R beats per cycle (specified {expected:.2f} elements)")
+            figure(bench.log, f"page decode rate, {name} D={head_dim} P={seq.page}, {port.name}: {rate:.2f} elements and {beat_rate:.3f} R beats per cycle (specified 32, at least {expected:.2f})")
             if not (1 - RATE_TOLERANCE) * expected <= rate <= (1 + RATE_TOLERANCE) * SLICE_ELEMENTS:
-                problems.append(f"{name} on {port.name}: {rate:.2f} elements per cycle, specified {expected:.2f}")
+                problems.append(f"{name} on {port.name}: {rate:.2f} elements per cycle, specified 32 and at least {expected:.2f}")
     final_check(bench, problems, "page decode rate")
     await env.finish()
 
