@@ -31,6 +31,10 @@ SLICE_ELEMENTS = 32
 SLOW_LATENCY = 400
 SLOW_JITTER = 200
 
+# Short read latency of the cache case, which runs many small jobs one after another
+SHORT_LATENCY = 24
+SHORT_JITTER = 8
+
 # Decode rate window: the last pages of a long decode but the final ones, once the ROB has filled
 RATE_TOKENS = 2048
 RATE_WINDOW_PAGES = 48
@@ -232,7 +236,7 @@ async def count_phase(bench, label, run, hits, misses, problems):
 
 @cocotb.test()
 async def block_table_cache_ways_and_entries(dut):
-    env, bench = await start_bench(dut)
+    env, bench = await start_bench(dut, read_config=ReadPortConfig(latency=SHORT_LATENCY, latency_jitter=SHORT_JITTER))
     rng = np.random.default_rng(303)
     config = SlotConfig(head_dim=64, group=1, page=16)
     await bench.program_slot(0, config)
