@@ -355,12 +355,13 @@ async def page_decode_rate(dut):
 
         # Compare with 32 elements per cycle, allowing one more cycle per compressed plane
         steps = seq.page * head_dim // SLICE_ELEMENTS
-        expected = SLICE_ELEMENTS * (steps / (steps + 1) if name == "compressed" else 1.0)
+        lowest = (1 - RATE_TOLERANCE) * SLICE_ELEMENTS * (steps / (steps + 1) if name == "compressed" else 1.0)
+        highest = (1 + RATE_TOLERANCE) * SLICE_ELEMENTS
         for port in (env.mem.r0, env.mem.r1):
             rate, beat_rate = decode_rate(bench, seq, port)
-            figure(bench.log, f"page decode rate, {name} D={head_dim} P={seq.page}, {port.name}: {rate:.2f} elements and {beat_rate:.3f} R beats per cycle (specified 32, at least {expected:.2f})")
-            if not (1 - RATE_TOLERANCE) * expected <= rate <= (1 + RATE_TOLERANCE) * SLICE_ELEMENTS:
-                problems.append(f"{name} on {port.name}: {rate:.2f} elements per cycle, specified 32 and at least {expected:.2f}")
+            figure(bench.log, f"page decode rate, {name} D={head_dim} P={seq.page}, {port.name}: {rate:.2f} elements and {beat_rate:.3f} R beats per cycle (32 specified, {lowest:.2f} to {highest:.2f} accepted)")
+            if not lowest <= rate <= highest:
+                problems.append(f"{name} on {port.name}: {rate:.2f} elements per cycle, outside {lowest:.2f} to {highest:.2f} around the specified 32")
     final_check(bench, problems, "page decode rate")
     await env.finish()
 
