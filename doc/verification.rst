@@ -442,6 +442,79 @@ The three append cases compare their rows, records and following jobs with the m
 
 ``python3 -m pytest -q dv/tests/test_append_cases.py -n 2`` passed all six items (the three cases on both shipped builds) on the RTL of f9fb424 on 2026-12-21, in 75 s of wall time on a machine shared with other runs.
 
+Feature cases
+~~~~~~~~~~~~~
+
+``dv/tests/test_feature_cases.py`` checks four features of the specification at the ports, where before only the unit tests checked them. Every case compares its jobs with the model, and it compares what the bus log and the counters show with the figures of the specification, never with values taken from the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Builds
+     - Stimulus and check
+   * - ``two_resident_contexts``
+     - both
+     - Two decodes of 256 tokens and one of 64 tokens, of three sequences and without new rows, are queued on one ring before the engine is enabled. The second job must read its Q before the first job's last KV beat, and it must issue its first KV burst before the first job's output AW is offered. The third job must read its Q only after one of the two has taken its last KV beat, because it waits for a free context.
+   * - ``outstanding_kv_bursts``
+     - default
+     - Two decodes of 512 tokens (D=128, 16-token pages, one 64-beat burst per plane) and a copy run against a memory with 400 to 600 cycles of read latency, which never stalls AR and returns bursts of different IDs out of order. On each port the number of open KV bursts (from the AR handshake to the last R beat) must reach MAX_BURSTS, read from PARAMS, and never exceed it. Every AR ID must be a KV ID below MAX_BURSTS or the side ID of the port (14 on port 0, 15 on port 1), every KV ID must be used, no KV ID may have two bursts open, and at least one burst must return ahead of an earlier one.
+   * - ``block_table_cache_ways_and_entries``
+     - both
+     - One sequence has BTC_ENTRIES valid blocks (read from PARAMS), four in every set. One single-token job per table line must give one miss each and no hit, and a decode over all the blocks must then give BTC_ENTRIES hits and no miss. After an invalidate all, eight sequences with one valid entry each, all in one set, are read one job at a time. The first four give 4 misses and then 4 hits, the other four give 4 misses and then 4 hits, and the first four then give 4 misses again, because four evictions have displaced them.
+   * - ``page_decode_rate``
+     - default
+     - A decode of 2,048 tokens at D=128 with 16-token pages and one row group (8 rows) runs alone for each of BF16, FP8 and compressed BF16 (planes from the model's encoder). The memory answers every burst at once, in AR order, and the write port has no backpressure. The rate of each port is taken over pages 72 to 120, once the ROB is full, as the elements of those pages divided by the cycles between their first beats. It must lie within 1% of 32 elements per cycle. Compressed pages may fall to 32 x 64/65, which allows the extra cycle of a compressed plane.
+
+
+The cache counts rest on two rules that the interface specification does not give. It gives the four ways, the entry count, the line walk and the two counters, but neither the set index nor the replacement. The case takes both from the microarchitecture document (section Block-table walker): the set index is the XOR of the low bits of block, layer, KV head and sequence, and a set fills a free way first and otherwise evicts its round-robin victim. The expected counts hold for every way the round-robin can start at. The specification also does not say whether a lookup that merges into a walk in flight counts as a hit or as a miss, so no lookup of the case meets a walk of its own line.
+
+The smallest build has MAX_BURSTS=1, so each read port has one KV burst open at a time. Its port rate is bounded by the turnaround of that burst rather than by the decoder, and no reordering across KV IDs can occur. ``outstanding_kv_bursts`` and ``page_decode_rate`` therefore run on the default build only.
+
+``make test`` runs a case on the smallest build only when ``SMALL_BUILD_CASES`` in ``dv/tests/conftest.py`` names it. It does not name ``two_resident_contexts`` and ``block_table_cache_ways_and_entries``, so on the smallest build these two run in ``make test-small``.
+
+``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_feature_cases.py -n 2`` ran on 2026-12-21 with the test file of 6446a3c, on the RTL, testbench and model of f9fb424. All six items passed, none failed, in 190 s of wall time and 151 s of CPU time on an 8-core machine shared with other runs (load average about 18). The wall time of an item below is the simulator's real time from the cocotb summary. Run one after the other in a single pytest process, the two longest items took 84 s of wall time and 77 s of CPU time together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Build
+     - Simulated cycles
+     - Wall time
+     - Figures
+   * - ``two_resident_contexts``
+     - default
+     - 3,697
+     - 18 s
+     - the second job's Q read 1,328 cycles before the first job's last KV beat, the third job's Q read 447 cycles after the earlier last KV beat of the two
+   * - ``two_resident_contexts``
+     - smallest
+     - 8,759
+     - 12 s
+     - 3,496 and 267 cycles
+   * - ``outstanding_kv_bursts``
+     - default
+     - 7,808
+     - 37 s
+     - at most 8 KV bursts open on each port, 64 KV bursts per port, 20 of them returned ahead of an earlier burst
+   * - ``block_table_cache_ways_and_entries``
+     - default
+     - 22,702
+     - 114 s
+     - every count as expected, 256 hits over 256 blocks
+   * - ``block_table_cache_ways_and_entries``
+     - smallest
+     - 11,223
+     - 15 s
+     - every count as expected, 16 hits over 16 blocks
+   * - ``page_decode_rate``
+     - default
+     - 26,098
+     - 57 s
+     - elements per cycle on ports 0 and 1: BF16 31.94 and 32.00, FP8 32.00 and 32.00, compressed 32.00 and 32.00 (0.998, 1.000, 0.500, 0.500, 0.781 and 0.780 R beats per cycle)
+
+
 Last run
 ~~~~~~~~
 
