@@ -473,7 +473,7 @@ The smallest build has MAX_BURSTS=1, so each read port has one KV burst open at 
 
 ``make test`` runs a case on the smallest build only when ``SMALL_BUILD_CASES`` in ``dv/tests/conftest.py`` names it. It does not name ``two_resident_contexts`` and ``block_table_cache_ways_and_entries``, so on the smallest build these two run in ``make test-small``.
 
-``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_feature_cases.py -n 2`` ran on 2026-12-21 with the test file of 6446a3c, on the RTL, testbench and model of f9fb424. All six items passed, none failed, in 190 s of wall time and 151 s of CPU time on an 8-core machine shared with other runs (load average about 18). The wall time of an item below is the simulator's real time from the cocotb summary. Run one after the other in a single pytest process, the two longest items took 84 s of wall time and 77 s of CPU time together.
+``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_feature_cases.py -n 2`` ran on 2026-12-21 with the test file of 6446a3c, on the RTL, testbench and model of f9fb424. All six items passed, none failed, in 190 s of wall time and 151 s of CPU time on an 8-core machine shared with other runs (load average about 18). The wall time of an item below is the simulator's real time from the cocotb summary. Run one after the other in a single pytest process, the two longest items took 84 s of wall time and 77 s of CPU time together. The same command with ``SK_SEED=2`` and ``SK_SEED=3``, which change the memory's latency jitter and reordering, passed all six items as well (133 s and 149 s of wall time), with the same counts and decode rates and 16 to 25 of 64 bursts per port returned ahead of an earlier one.
 
 .. list-table::
    :header-rows: 1
