@@ -299,7 +299,7 @@ The table gives the last ``make sweep`` result of every point. A point passes wh
 
 The whole ``make sweep`` (``SWEEP_SIM_JOBS=2``) took 62 minutes on an 8-core machine shared with other runs. The sweep has not been run on later RTL. Since 22af40f the RTL has changed in the abort walk of ``sk_queue_ring`` (a5396d3), the dispatcher's ``job_kill`` wiring (a61919e), the walker's answer to a failed table line read of a stale walk (9033c24), the per-row copies of the score and value arrays (09647ce, 1e770cf and e70505e), the FP8 quantizer inputs of the append engine (13a77ea), the translation slots of a dead job in the fetch unit (34d2d34 and 727dd84), and the checkers (the walker property checker, the record slot checks and the reset gating of every checker).
 
-The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs fifteen top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
+The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs sixteen top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
 
 Smallest-build runs
 ~~~~~~~~~~~~~~~~~~~
@@ -471,9 +471,9 @@ The cache counts rest on two rules that the interface specification does not giv
 
 The smallest build has MAX_BURSTS=1, so each read port has one KV burst open at a time. Its port rate is bounded by the turnaround of that burst rather than by the decoder, and no reordering across KV IDs can occur. ``outstanding_kv_bursts`` and ``page_decode_rate`` therefore run on the default build only.
 
-``make test`` runs a case on the smallest build only when ``SMALL_BUILD_CASES`` in ``dv/tests/conftest.py`` names it. It does not name ``two_resident_contexts`` and ``block_table_cache_ways_and_entries``, so on the smallest build these two run in ``make test-small``.
+``make test`` runs a case on the smallest build only when ``SMALL_BUILD_CASES`` in ``dv/tests/conftest.py`` names it. It names ``block_table_cache_ways_and_entries`` (BTC_ENTRIES=16) and not ``two_resident_contexts``, which on the smallest build runs in ``make test-small``.
 
-``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_feature_cases.py -n 2`` ran on 2026-12-21 with the test file of 6446a3c, on the RTL, testbench and model of f9fb424. All six items passed, none failed, in 190 s of wall time and 151 s of CPU time on an 8-core machine shared with other runs (load average about 18). The wall time of an item below is the simulator's real time from the cocotb summary. Run one after the other in a single pytest process, the two longest items took 84 s of wall time and 77 s of CPU time together. The same command with ``SK_SEED=2`` and ``SK_SEED=3``, which change the memory's latency jitter and reordering, passed all six items as well (133 s and 149 s of wall time), with the same counts and decode rates and 16 to 25 of 64 bursts per port returned ahead of an earlier one.
+``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_feature_cases.py -n 2`` ran on 2026-12-21 with the test file of 0c3160c, on the RTL, testbench and model of f9fb424. All six items passed, none failed, in 190 s of wall time and 151 s of CPU time on an 8-core machine shared with other runs (load average about 18). The wall time of an item below is the simulator's real time from the cocotb summary. Run one after the other in a single pytest process, the two longest items took 84 s of wall time and 77 s of CPU time together. The same command with ``SK_SEED=2`` and ``SK_SEED=3``, which change the memory's latency jitter and reordering, passed all six items as well (133 s and 149 s of wall time), with the same counts and decode rates and 16 to 25 of 64 bursts per port returned ahead of an earlier one.
 
 .. list-table::
    :header-rows: 1

@@ -26,6 +26,7 @@ SMALL_BUILD_CASES = (
     # BTC_ENTRIES=16
     "dv/tests/test_invalidation.py::test_invalidation[small-invalidations_under_load]",
     "dv/tests/test_invalidation.py::test_invalidation[small-migrations_with_held_translations]",
+    "dv/tests/test_feature_cases.py::test_feature_cases[small-block_table_cache_ways_and_entries]",
     # LANES=64
     "dv/tests/test_attention_smoke.py::test_attention_smoke[small-decode_and_masked_rows]",
     "dv/tests/test_decode.py::test_decode[small-decode_groups_dims_pages]",
