@@ -438,7 +438,7 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
      - a bus error in the answer to an append's translation
      - Every read of the table line that holds the entry of the new rows answers SLVERR, for a cold page that the job also reads. Then every read answers DECERR, for the first block of a cold line behind a warm line whose pages are slowed by 600 cycles, to keep the fetch at the first blocks while the append looks its page up. The job must complete with bus error and write no row, ERR_INFO, ERR_TAG and the ERROR interrupt must name it, and its record must follow all its data transfers. The step run again with the line readable must match the model.
 
-The three append cases compare their rows, records and following jobs with the model, and take the statuses from the interface specification (Failed and aborted jobs, Translation and the invalidation fence). The memory model answers every error with SLVERR, so the DECERR round changes the response code on read port 0 while it runs. On both shipped builds the flip fell between row writes at offsets 0 to 4. The two K bursts were accepted, the next line read of the sequence followed 16 cycles after the descriptor beat, and the two V bursts waited for its return. The invalidation's record came after the K responses and before the V responses. The row writer therefore sets a partly used translation aside and looks the page up again, as the fetch does, and does not go on writing with it as Microarchitecture (Translation counting and the fence) says.
+The three append cases compare their rows, records and following jobs with the model, and take the statuses from the interface specification (Failed and aborted jobs, Translation and the invalidation fence). The memory model answers every error with SLVERR, so the DECERR round changes the response code on read port 0 while it runs. On both shipped builds the flip fell between row writes at offsets 0 to 4. The two K bursts were accepted, the next line read of the sequence followed 16 cycles after the descriptor beat, and the two V bursts waited for its return. The invalidation's record came after the K responses and before the V responses. The row writer therefore sets a partly used translation aside and looks the page up again, as the fetch does and as Microarchitecture (Translation counting and the fence) describes.
 
 ``python3 -m pytest -q dv/tests/test_append_cases.py -n 2`` passed all six items (the three cases on both shipped builds) on the RTL of f9fb424 on 2026-12-21, in 75 s of wall time on a machine shared with other runs.
 
