@@ -311,12 +311,16 @@ Smallest-build runs
      - Commit, date
      - Result
      - Duration
+   * - ``make test-small PYTEST_ARGS="-n 2 --dist loadgroup"``
+     - f9fb424, 2026-12-21
+     - 69 passed, none failed (67 top-level cases and mix seeds 1 and 2, all on the smallest build)
+     - 1,309 s of pytest (12:56 to 13:18 UTC), after the build of 115 s
    * - ``make test-small TEST_JOBS=3``
      - 0d292bf, 2026-12-21
      - 67 passed, none failed (65 top-level cases and mix seeds 1 and 2, all on the smallest build)
      - 9,768 s (2 hours 43 minutes), of which 38 minutes for the build
 
-The run had nice 10 on an 8-core machine loaded to about 18 by other runs, so each simulation got about 4% of a core. It used 30 minutes of CPU time in all, build included, and at most 0.49 GB of memory. The item times that pytest reports are therefore not comparable with ``dv/durations.txt``.
+The run on f9fb424 shared an 8-core machine with unit synthesis, a layout and other simulations, at a load of 10 to 17. The cases added after f9fb424 (``test_append_cases.py``, ``test_feature_cases.py`` and ``test_order_cases.py``) are not in it. The run on 0d292bf had nice 10 on an 8-core machine loaded to about 18 by other runs, so each simulation got about 4% of a core. It used 30 minutes of CPU time in all, build included, and at most 0.49 GB of memory. The item times that pytest reports are therefore not comparable with ``dv/durations.txt``.
 
 Coverage
 --------
