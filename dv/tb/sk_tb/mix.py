@@ -1694,8 +1694,12 @@ class Mix:
         moves = [f"{move.stream.name} block {move.block} in {move.state}" for move in self.migrations]
         moves += [f"{fault.stream.name} table line {fault.line} in {fault.state}" for fault in self.table_faults]
         holds = {stream.name: sorted(stream.holds) + [f"{len(stream.repairs)} repeats"] for stream in self.streams if stream.holds or stream.repairs}
-        open_jobs = [job.label for job in self.open_jobs()][:4]
-        return f"{self.env.describe()}, rings {rings}, migrations {moves}, holds {holds}, open jobs {open_jobs}, registers {self.registers}"
+        return f"{self.env.describe()}, rings {rings}, migrations {moves}, holds {holds}, {self.open_job_list()}, registers {self.registers}"
+
+    def open_job_list(self):
+        """Count and label of every open job, on one line."""
+        labels = [job.label for job in self.open_jobs()]
+        return f"{len(labels)} open jobs {labels}"
 
     async def poll_registers(self):
         """Keep the block's own view of the rings for the watchdog message.
@@ -1732,8 +1736,7 @@ class Mix:
                 ring.pause_until = self.env.cycle
         while self.busy():
             if self.env.cycle > deadline:
-                open_jobs = [job.label for job in self.open_jobs()][:6]
-                raise AssertionError(f"mix not finished within {timeout_cycles} cycles: open jobs {open_jobs}, {len(self.migrations)} migrations ({self.env.describe()})")
+                raise AssertionError(f"mix not finished within {timeout_cycles} cycles: {self.open_job_list()}, {len(self.migrations)} migrations ({self.env.describe()})")
             await self.advance()
             await self.idle_short()
 
