@@ -232,6 +232,7 @@ async def doorbell_steps(dut, kind, seed):
     left = list(RING_JOBS)
     jobs = []
     repeats = 0
+    busiest = 0
     while any(left):
         queue = steps.choice([queue for queue in range(RING_COUNT) if left[queue]])
         size = bench.host.ring_size[queue]
@@ -254,6 +255,7 @@ async def doorbell_steps(dut, kind, seed):
             jobs.append(job)
             left[queue] -= 1
         await bench.host.doorbell(queue)
+        busiest = max(busiest, sum(any(job.record is None for job in waiting) for waiting in open_jobs))
 
         # Ring an unchanged TAIL now and then
         if steps.random() < 0.15:
@@ -285,7 +287,7 @@ async def doorbell_steps(dut, kind, seed):
     if unread:
         problems.append(f"{len(unread)} announced descriptors never read, first {unread[0]}")
     print(
-        f"order: {len(jobs)} descriptors in {sum(watch.tail_writes)} TAIL writes ({repeats} unchanged), "
+        f"order: {len(jobs)} descriptors in {sum(watch.tail_writes)} TAIL writes ({repeats} unchanged), up to {busiest} rings with jobs open, "
         f"{sum(watch.descriptor_reads)} descriptor reads, {len(watch.problems)} reads of slots not announced, "
         f"last announced descriptor read {watch.nearest_read} cycles after its TAIL write at the earliest, by cycle {env.cycle}",
         flush=True,
