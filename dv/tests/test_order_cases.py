@@ -32,10 +32,10 @@ from sk_tb.runner import run_cocotb, sim_cases
 
 # log2 of the ring sizes 2, 4, 8 and 16, and the jobs each ring takes, at least one wrap each
 RING_LOG2 = (1, 2, 3, 4)
-RING_JOBS = (5, 9, 12, 20)
+RING_JOBS = (4, 7, 10, 18)
 DECOY_TAG = 0x8000
 MAX_STEP = 3
-LONG_GAP = (600, 1500)
+LONG_GAP = (300, 800)
 SHORT_GAP = (5, 60)
 SEQUENCE_TOKENS = 40
 
@@ -43,8 +43,9 @@ SEQUENCE_TOKENS = 40
 FAST_READS = ReadPortConfig(latency=1)
 
 CRING_LOG2 = 2
-CRING_JOBS = 24
-HEAD_GAP_CYCLES = 1500
+CRING_JOBS = 14
+HEAD_GAP_CYCLES = 600
+JOB_TABLE_ENTRIES = 8
 FILL_CYCLES = 20_000
 
 
@@ -261,7 +262,7 @@ async def doorbell_steps(dut, kind, seed):
         if steps.random() < 0.15:
             await bench.host.doorbell(queue)
             repeats += 1
-        await env.cycles(steps.randint(*(SHORT_GAP if steps.random() < 0.3 else LONG_GAP)))
+        await env.cycles(steps.randint(*(SHORT_GAP if steps.random() < 0.4 else LONG_GAP)))
         await bench.collect()
         if len(jobs) % 10 < count:
             print(f"order: {len(jobs)} of {sum(RING_JOBS)} descriptors announced by cycle {env.cycle}, {len(bench.open_jobs())} without a record", flush=True)
@@ -346,6 +347,11 @@ async def completion_ring_slow_head(dut):
             problems.append(f"{unread} records unread {HEAD_GAP_CYCLES} cycles after a CRING_HEAD write with {len(jobs) - taken} jobs left, expected a full ring")
         if not unread:
             continue
+
+        # Dispatch stops once every job-table entry waits for its record
+        started = sum(1 for job in jobs if bench.reads_of(job.descriptor.q_addr, 64, ids={CONTROL_READ_ID}))
+        if started > taken + size - 1 + JOB_TABLE_ENTRIES:
+            problems.append(f"{started} jobs started with {taken} records taken from a full ring")
         bench.host.record_budget = 1
         taken += len(await bench.collect())
         if taken % 6 == 0:
