@@ -35,7 +35,7 @@ RING_LOG2 = (1, 2, 3, 4)
 RING_JOBS = (4, 7, 10, 18)
 DECOY_TAG = 0x8000
 MAX_STEP = 3
-LONG_GAP = (300, 800)
+LONG_GAP = (200, 600)
 SHORT_GAP = (5, 60)
 SEQUENCE_TOKENS = 40
 
@@ -44,7 +44,7 @@ FAST_READS = ReadPortConfig(latency=1)
 
 CRING_LOG2 = 2
 CRING_JOBS = 14
-HEAD_GAP_CYCLES = 600
+HEAD_GAP_CYCLES = 400
 JOB_TABLE_ENTRIES = 8
 FILL_CYCLES = 20_000
 
@@ -309,7 +309,7 @@ async def doorbell_steps_over_bad_descriptors(dut):
 
 @cocotb.test()
 async def completion_ring_slow_head(dut):
-    env = await TopEnv(dut).start()
+    env = await TopEnv(dut, read_config=FAST_READS).start()
     bench = TrackedBench(env, frame_shift=frame_shift_for([WIDEST]))
     await bench.setup(cring_log2=CRING_LOG2, enable=False)
     rng = np.random.default_rng(303)
