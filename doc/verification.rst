@@ -244,7 +244,7 @@ In regression seed 7 on the default build the engine stopped dispatching attenti
 
 The fault is in the issue engines of the fetch unit (``sk_kv_fetch_issue``). The check step of a failed or killed job went to the job end without passing the job's slots in the translation table, and an empty job passes none either. A leftover slot was skipped only by the next job that did not own it. The owner of a slot is told by its context and one generation bit, which repeats every second job of the context.
 
-In seed 7 a job of context 1 failed with bus error on the block-table line that always answers SLVERR. An empty job of context 1 and an empty job of context 0 followed. The next job of context 1 (descriptor 1 of ring 1) then took the failed slot for its own and waited for a usable translation for ever. Both planes stopped there, so descriptor 5 of ring 3, dispatched into context 0 behind it, never ran either. The watchdog message lists only four open jobs, which is why it named ring 3 alone.
+In seed 7 a job of context 1 failed with bus error on the block-table line that always answers SLVERR. An empty job of context 1 and an empty job of context 0 followed. The next job of context 1 (descriptor 1 of ring 1) then took the failed slot for its own and waited for a usable translation for ever. Both planes stopped there, so descriptor 5 of ring 3, dispatched into context 0 behind it, never ran either. The watchdog message then listed only four open jobs, which is why it named ring 3 alone. Since f21928f it names every open job, with their count.
 
 With the testbench of 0d292bf the item stalls in the same place on the RTL of a61919e and of 2e953a8, and it passes on the RTL of 9033c24 and of 0d292bf. The fetch unit is the same in all four. The walker fix of 9033c24 removes one table line read at cycle 58,741, and the run then takes another path that does not meet the fault.
 
@@ -441,6 +441,12 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
    * - ``test_append_cases.py`` ``table_line_error_for_append``
      - a bus error in the answer to an append's translation
      - Every read of the table line that holds the entry of the new rows answers SLVERR, for a cold page that the job also reads. Then every read answers DECERR, for the first block of a cold line behind a warm line whose pages are slowed by 600 cycles, to keep the fetch at the first blocks while the append looks its page up. The job must complete with bus error and write no row, ERR_INFO, ERR_TAG and the ERROR interrupt must name it, and its record must follow all its data transfers. The step run again with the line readable must match the model.
+   * - ``test_order_cases.py`` ``doorbell_steps_over_valid_descriptors`` and ``doorbell_steps_over_bad_descriptors``
+     - none, the doorbell rule of the interface specification (Ordering, Doorbell against prefetch)
+     - The rings have 2, 4, 8 and 16 entries, and every slot that no doorbell announces holds a decoy. In the first case a decoy is an attention descriptor that would succeed, with a tag of its own. In the second it is random words with an unknown opcode. A slot gets its decoy back once its record is in. 39 descriptors (decodes over 40 tokens at D=64 and invalidations by sequence) are announced in TAIL steps of one to three on rings picked at random, 5 to 60 or 200 to 600 cycles apart, and TAIL is now and then written again unchanged. Every ring wraps at least once, and reads are answered after one cycle. A watch on the pins checks every AR request in its first VALID cycle. No slot from TAIL, as last written on the APB port, up to the oldest descriptor without a record may be read, and descriptor reads must use read port 0 and ID 14. Every descriptor must be read after it was placed, no record may carry a decoy tag and JOBS_DONE must equal the count.
+   * - ``test_order_cases.py`` ``completion_ring_slow_head``
+     - none, the completion ring rule of the interface specification (Ordering, Completion ring full)
+     - 14 decodes are queued on two rings for a completion ring of four entries, with reads answered after one cycle. Once the ring holds three records, the host takes one record at a time, 400 cycles apart. The ring must be full again before each take while three or more jobs are left, and no more jobs than the records written plus the eight job-table entries may have read their Q. A watch on the pins checks every record AW. It must go to the next slot in order and may start only while fewer than three records are left that the host has not freed with CRING_HEAD. ``completion_ring_full`` in ``test_queues.py`` keeps CRING_HEAD at 0 and then frees the whole ring at once, so it does not move the head one slot at a time or wrap the ring.
 
 The three append cases compare their rows, records and following jobs with the model, and take the statuses from the interface specification (Failed and aborted jobs, Translation and the invalidation fence). The memory model answers every error with SLVERR, so the DECERR round changes the response code on read port 0 while it runs. On both shipped builds the flip fell between row writes at offsets 0 to 4. The two K bursts were accepted, the next line read of the sequence followed 16 cycles after the descriptor beat, and the two V bursts waited for its return. The invalidation's record came after the K responses and before the V responses. The row writer therefore sets a partly used translation aside and looks the page up again, as the fetch does and as Microarchitecture (Translation counting and the fence) describes.
 
@@ -518,6 +524,7 @@ The smallest build has MAX_BURSTS=1, so each read port has one KV burst open at 
      - 57 s
      - elements per cycle on ports 0 and 1: BF16 31.94 and 32.00, FP8 32.00 and 32.00, compressed 32.00 and 32.00 (0.998, 1.000, 0.500, 0.500, 0.781 and 0.780 R beats per cycle)
 
+The order cases take the rules from the interface specification (Ordering) and check every record and write against the model. ``python3 -m pytest -q dv/tests/test_order_cases.py -n 2`` passed all six items (the three cases on both shipped builds) on the RTL of f9fb424 and the testbench of 55b3dd2 on 2026-12-21, in 143 s of wall time on a machine shared with other runs (load average 16 on 8 cores). On the default build the cases simulated 7,000 to 9,700 cycles in 44 to 64 s. The engine issued one descriptor read per descriptor, on read port 0 with ID 14, 3 cycles after the TAIL write that announced it at the earliest, and it never read a slot that TAIL had not passed. Every record went to the next slot of the completion ring, never into a slot that the host had not freed. To show that the watches can fail, a copy of the file that lowers the watched TAIL and the record limit by one was run on the smallest build, and both watches then reported reads and record writes from the first steps.
 
 Last run
 ~~~~~~~~
