@@ -244,7 +244,7 @@ In regression seed 7 on the default build the engine stopped dispatching attenti
 
 The fault is in the issue engines of the fetch unit (``sk_kv_fetch_issue``). The check step of a failed or killed job went to the job end without passing the job's slots in the translation table, and an empty job passes none either. A leftover slot was skipped only by the next job that did not own it. The owner of a slot is told by its context and one generation bit, which repeats every second job of the context.
 
-In seed 7 a job of context 1 failed with bus error on the block-table line that always answers SLVERR. An empty job of context 1 and an empty job of context 0 followed. The next job of context 1 (descriptor 1 of ring 1) then took the failed slot for its own and waited for a usable translation for ever. Both planes stopped there, so descriptor 5 of ring 3, dispatched into context 0 behind it, never ran either. The watchdog message then listed only four open jobs, which is why it named ring 3 alone. Since f21928f it names every open job, with their count.
+In seed 7 a job of context 1 failed with bus error on the block-table line that always answers SLVERR. An empty job of context 1 and an empty job of context 0 followed. The next job of context 1 (descriptor 1 of ring 1) then took the failed slot for its own and waited for a usable translation for ever. Both planes stopped there, so descriptor 5 of ring 3, dispatched into context 0 behind it, never ran either. The watchdog message then listed only four open jobs, which is why it named ring 3 alone. Since f21928f it names every open job and gives their number.
 
 With the testbench of 0d292bf the item stalls in the same place on the RTL of a61919e and of 2e953a8, and it passes on the RTL of 9033c24 and of 0d292bf. The fetch unit is the same in all four. The walker fix of 9033c24 removes one table line read at cycle 58,741, and the run then takes another path that does not meet the fault.
 
