@@ -138,7 +138,28 @@ CI runs seeds 1 and 2 on the default and the smallest build, four pytest items. 
 Results
 ~~~~~~~
 
-``make regress SEEDS=20 REGRESS_JOBS=3`` ran on 2026-12-21 from 08:50 to 10:26 UTC on the design RTL, checkers and testbench of 0d292bf, with the ``REGRESS_JOBS`` variable of 2572e0d added to the Makefile. The 40 items took 95 minutes, including the Verilator builds of both designs (11 minutes each, during which the other pytest workers waited for them), on an 8-core machine shared with synthesis, coverage and other simulation runs (load average 18 to 22). The wall time of an item is the simulator's real time from the cocotb summary.
+``make regress SEEDS=20 REGRESS_JOBS=3`` ran on f9fb424 on 2026-12-21 from 13:03 to 14:35 UTC, on the builds of ``make test-builds`` made just before. All 40 items passed in 4,896 s, on an 8-core machine shared with unit synthesis, a layout, the sweep, the mutant run and other simulations (load average 12 to 20).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Steps per seed
+     - Passed
+     - Failed
+     - Wall time per item
+   * - default
+     - 180
+     - 20
+     - none
+     - 258 to 970 s
+   * - smallest
+     - 90
+     - 20
+     - none
+     - 74 to 260 s
+
+The run before it, ``make regress SEEDS=20 REGRESS_JOBS=3`` on 2026-12-21 from 08:50 to 10:26 UTC, was on the design RTL, checkers and testbench of 0d292bf, with the ``REGRESS_JOBS`` variable of 2572e0d added to the Makefile. The 40 items took 95 minutes, including the Verilator builds of both designs (11 minutes each, during which the other pytest workers waited for them), on an 8-core machine shared with synthesis, coverage and other simulation runs (load average 18 to 22). The wall time of an item is the simulator's real time from the cocotb summary.
 
 .. list-table::
    :header-rows: 1
