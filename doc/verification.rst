@@ -310,15 +310,15 @@ The table gives the last ``make sweep`` result of every point. A point passes wh
      - RTL commit, date
    * - LANES=64, LANES=128, LANES=256, MAX_BURSTS=1, MAX_BURSTS=2, MAX_BURSTS=4, BTC_ENTRIES=16, BTC_ENTRIES=64
      - bit-identical to the default build and the model on all 20 jobs
-     - 22af40f, 2026-12-21
+     - f9fb424, 2026-12-21
    * - MAX_HEAD_DIM=128
      - bit-identical on its 19 jobs, the D=256 decode left out as the build allows
-     - 22af40f, 2026-12-21
+     - f9fb424, 2026-12-21
    * - MAX_HEAD_DIM=64
      - bit-identical on its 18 jobs, the D=128 and D=256 decodes left out as the build allows
-     - 22af40f, 2026-12-21
+     - f9fb424, 2026-12-21
 
-The whole ``make sweep`` (``SWEEP_SIM_JOBS=2``) took 62 minutes on an 8-core machine shared with other runs. The sweep has not been run on later RTL. Since 22af40f the RTL has changed in the abort walk of ``sk_queue_ring`` (a5396d3), the dispatcher's ``job_kill`` wiring (a61919e), the walker's answer to a failed table line read of a stale walk (9033c24), the per-row copies of the score and value arrays (09647ce, 1e770cf and e70505e), the FP8 quantizer inputs of the append engine (13a77ea), the translation slots of a dead job in the fetch unit (34d2d34 and 727dd84), and the checkers (the walker property checker, the record slot checks and the reset gating of every checker).
+``make sweep SWEEP_SIM_JOBS=2`` ran on f9fb424 from 13:22 to 14:42 UTC and passed all ten points in 4,757 s, each point's build included, on an 8-core machine shared with unit synthesis, a layout, the regression and the mutant run (load average 8 to 20). A point took 444 s (LANES=64) to 1,395 s (MAX_HEAD_DIM=128) of wall time. The run before it, on 22af40f, took 62 minutes and also passed every point.
 
 The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs sixteen top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
 
