@@ -480,28 +480,17 @@ unit-test survivors to the top-level selection.
 Mutant results
 --------------
 
-The table holds 100 rows. Each row keeps the result of its last run, and the table below
-sums them up by unit. With every row at the result of its last run, 94 rows are killed, 6
-are proved equivalent and none survives. Rows 90, 94, 119, 122, 123, 125 and 126 last ran
-on 2026-12-21 with ``python3 scripts/mutants.py run --only <ids>`` on the RTL of
-``93fceef``. The CI run ``make mutants MUTANT_JOBS=2 MUTANT_BUDGET=360`` on ``4d6eadb``
-(2026-12-21) passed in 15 minutes on a machine loaded to about 17 on 8 cores. It killed
-its 22 rows, and the 6 cited proofs passed. The same run on the tree of ``b629e9e``
-without the walker property checker, a commit that is not in the history, had passed in 39
-minutes at a load of about 20, the proof of row 1 taking 1,720 s. In the local ``.ci/run``
-on ``a0bbca1``, whose RTL is that of the present design, ``make mutants`` killed its 26
-rows and the 6 cited proofs passed. Rows 12, 101 and 80, whose unit tests gained the
-walker property checker, ran again on the RTL and tests of ``406be0d`` and kept their
-results. The other rows keep the result of the full run ``make mutants MUTANT_BUDGET=
-MUTANT_JOBS=2`` on ``c70ced0`` (2026-12-21), which finished 59 of the 96 rows it then had,
-or of an earlier run against their unit tests on 2026-12-20 or 2026-12-21. No full run has
-been made of the present table.
-
-Rows 115, 122 and 123 were moved in ``0d292bf`` to the lines of ``e70505e``, which gave
-every per-row product valid of ``sk_value_mac`` and every per-copy read flag of
-``sk_value_vbuf`` a register of its own. The original line of each row matches its new
-line exactly, so the three mutants apply, but they have not run on that RTL. Their results above are those of
-the lines before the change.
+The table holds 100 rows, and every row ran on the RTL and tests of ``f9fb424`` on
+2026-12-21 from 13:20 to 14:41 UTC: 94 rows are killed, 6 are proved equivalent and none
+survives. The command was ``python3 scripts/mutants.py run --jobs 2 --top --timeout 1800``,
+which is ``make mutants MUTANT_BUDGET= MUTANT_JOBS=2`` with the limit per mutant raised from
+900 s to 1,800 s, because the machine was shared with unit synthesis, a layout, the
+regression and the sweep (load average 8 to 20). No row reached the limit. The 94 killed
+rows failed the test cited in their row. The other 6 passed it, and they are the rows whose
+cited equivalence proofs passed, so none of them went on to the top-level selection. The run took 8,624 s of test time in all against 10,263 s
+recorded before. The ``seconds`` column of ``dv/mutants/mutants.csv`` keeps the earlier
+times, because CI picks its rows by them, and the times of this loaded run would have cut
+the CI share from 26 rows to 15. The status of every row is the one this run gave.
 
 .. list-table::
    :header-rows: 1
