@@ -275,7 +275,7 @@ export SYNTH_BUILD
 # The top at the default build, which fits a 24 GB machine: about two hours and 15 GB at its peak
 SYNTH_TOP_PARAMS ?= LANES=512 MAX_HEAD_DIM=256 MAX_BURSTS=8 BTC_ENTRIES=256
 
-.PHONY: synth synth-units layout
+.PHONY: synth synth-units layout gls
 
 synth-units:
 	@mkdir -p $(SYNTH_BUILD)
@@ -312,3 +312,18 @@ export LAYOUT_BUILD
 layout:
 	@mkdir -p $(LAYOUT_BUILD)
 	syn/layout.sh $(LAYOUT_DESIGN) $(LAYOUT_PARAMS) | tee $(LAYOUT_BUILD)/$(LAYOUT_DESIGN).txt
+
+# Gate-level simulation of the synthesized top, outside CI
+# GLS_NETLIST defaults to the netlist that make synth writes for the smallest build. GLS_STEPS
+# takes reset (X from reset on the cone of the control outputs) and test (one top-level case).
+GLS_NETLIST ?= $(SYNTH_BUILD)/sk_top_LANES64_MAX_HEAD_DIM64_MAX_BURSTS1_BTC_ENTRIES16/results/asap7/sk_top/base/1_2_yosys.v
+GLS_BUILD ?= small
+GLS_DIR ?= $(BUILD)/gls
+GLS_STEPS ?= reset test
+GLS_MEMORY_LIMIT ?= 6
+
+gls:
+	@test -n "$${FLOW_HOME:-}" || { echo "gls: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@test -f "$(GLS_NETLIST)" || { echo "gls: netlist $(GLS_NETLIST) not found, run make synth first"; exit 1; }
+	$(PYTHON) dv/gls/run_gls.py --netlist $(GLS_NETLIST) --build $(GLS_BUILD) --out $(GLS_DIR) \
+	  --steps "$(GLS_STEPS)" --memory-limit $(GLS_MEMORY_LIMIT)

@@ -1,0 +1,441 @@
+"""Gate-level simulation of the synthesized sk_top in Icarus."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+GLS_DIR = Path(__file__).resolve().parent
+REPO_ROOT = GLS_DIR.parents[1]
+sys.path.insert(0, str(REPO_ROOT / "dv" / "tb"))
+
+from sk_tb.runner import SHIPPED_BUILDS, TB_DIRS, failure_messages  # noqa: E402
+
+CELL_FILES = (
+    "asap7sc7p5t_AO_RVT_TT_201020.v",
+    "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+    "asap7sc7p5t_OA_RVT_TT_201020.v",
+    "asap7sc7p5t_SEQ_RVT_TT_220101.v",
+    "asap7sc7p5t_SIMPLE_RVT_TT_201020.v",
+)
+LIBERTY_FILES = (
+    "asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz",
+    "asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz",
+    "asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz",
+    "asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib",
+    "asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz",
+)
+CONTROL_OUTPUTS = (
+    "axi_r0_arvalid",
+    "axi_r0_rready",
+    "axi_r1_arvalid",
+    "axi_r1_rready",
+    "axi_w_awvalid",
+    "axi_w_wvalid",
+    "axi_w_bready",
+    "apb_pready",
+    "apb_pslverr",
+    "irq",
+)
+MACRO_MODELS = GLS_DIR / "sk_gls_macros.v"
+RESET_BENCH = GLS_DIR / "sk_gls_reset_tb.v"
+CLOCK_PERIOD_PS = 2778
+TIMESCALE = ("1ns", "1ps")
+
+
+class GlsError(RuntimeError):
+    pass
+
+
+def log(message):
+    print(f"gls: {message}", flush=True)
+
+
+def platform_dir():
+    flow_home = os.environ.get("FLOW_HOME")
+    if not flow_home:
+        raise GlsError("FLOW_HOME is not set, so the ASAP7 cell models cannot be found")
+    return Path(flow_home) / "platforms" / "asap7"
+
+
+def cell_models():
+    """The ASAP7 cell models where the flow keeps them."""
+    folder = platform_dir() / "verilog" / "stdcell"
+    paths = [folder / name for name in CELL_FILES]
+    missing = [str(path) for path in paths if not path.is_file()]
+    if missing:
+        raise GlsError(f"cell models missing: {', '.join(missing)}")
+    return paths
+
+
+def check_netlist(netlist):
+    """Fail on a missing netlist or on a macro without a model, and count cells and macros."""
+    if not netlist.is_file():
+        raise GlsError(f"netlist {netlist} not found, run make synth first")
+    modeled = set(re.findall(r"^module\s+(fake\w+)", MACRO_MODELS.read_text(), re.MULTILINE))
+    cells = 0
+    macros = {}
+    instance = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\(")
+    with open(netlist) as handle:
+        for line in handle:
+            found = instance.match(line)
+            if not found or found.group(1) in ("module", "input", "output", "wire", "assign"):
+                continue
+            if found.group(1).endswith("_ASAP7_75t_R"):
+                cells += 1
+            elif found.group(1).startswith("fake"):
+                macros[found.group(1)] = macros.get(found.group(1), 0) + 1
+    unmodeled = sorted(set(macros) - modeled)
+    if unmodeled:
+        raise GlsError(f"no model for the macros {', '.join(unmodeled)}")
+    shapes = ", ".join(f"{count} {name}" for name, count in sorted(macros.items()))
+    log(f"netlist {netlist} has {cells} cells and {sum(macros.values())} macros ({shapes})")
+    return cells, macros
+
+
+class MemoryWatch:
+    """Peak resident memory of the simulator processes under this one, with a limit that ends them."""
+
+    def __init__(self, limit_bytes, names=("vvp", "iverilog", "ivl", "yosys", "yosys.bin")):
+        self.limit = limit_bytes
+        self.names = names
+        self.peak = 0
+        self.exceeded = None
+        self._stop = threading.Event()
+        self._thread = threading.Thread(target=self._run, daemon=True)
+
+    def __enter__(self):
+        self._thread.start()
+        return self
+
+    def __exit__(self, *exc):
+        self._stop.set()
+        self._thread.join()
+
+    def _children(self):
+        parents = {}
+        for entry in Path("/proc").iterdir():
+            if not entry.name.isdigit():
+                continue
+            try:
+                fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+                parents[int(entry.name)] = int(fields[1])
+            except (OSError, IndexError, ValueError):
+                continue
+        found, frontier = [], [os.getpid()]
+        while frontier:
+            parent = frontier.pop()
+            for pid, ppid in parents.items():
+                if ppid == parent:
+                    found.append(pid)
+                    frontier.append(pid)
+        return found
+
+    def _run(self):
+        while not self._stop.wait(2):
+            total = 0
+            watched = []
+            for pid in self._children():
+                try:
+                    name = (Path("/proc") / str(pid) / "comm").read_text().strip()
+                    if name not in self.names:
+                        continue
+                    status = (Path("/proc") / str(pid) / "status").read_text()
+                except OSError:
+                    continue
+                found = re.search(r"VmRSS:\s+(\d+) kB", status)
+                if found:
+                    total += int(found.group(1)) * 1024
+                    watched.append(pid)
+            self.peak = max(self.peak, total)
+            if total > self.limit and self.exceeded is None:
+                self.exceeded = total
+                print(f"gls: simulator at {total / 2**30:.1f} GB, above the limit of {self.limit / 2**30:.1f} GB, ending it", flush=True)
+                for pid in watched:
+                    try:
+                        os.kill(pid, 9)
+                    except OSError:
+                        pass
+
+
+def run_logged(command, log_path, watch_limit, prefix="gls"):
+    """Run a tool with its output in a log and on the console; return its exit code, seconds and peak memory."""
+    started = time.monotonic()
+    with MemoryWatch(watch_limit) as watch, open(log_path, "w") as log_file:
+        process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        for line in process.stdout:
+            log_file.write(line)
+            if line.startswith(prefix) or "error" in line.lower():
+                print(line, end="", flush=True)
+        code = process.wait()
+    if watch.exceeded:
+        raise GlsError(f"{command[0]} went above the memory limit ({watch.exceeded / 2**30:.1f} GB), see {log_path}")
+    return code, time.monotonic() - started, watch.peak
+
+
+def control_cone(netlist, out, limit):
+    """Cut the netlist down to the sequential fan-in of the control outputs and PRDATA.
+
+    The cone keeps every cell and macro that can reach those outputs in any number of
+    cycles, unchanged, so their values in simulation are those of the whole netlist.
+    """
+    if shutil.which("yosys") is None:
+        raise GlsError("yosys is not on PATH")
+    libraries = [platform_dir() / "lib" / "NLDM" / name for name in LIBERTY_FILES]
+    missing = [str(path) for path in libraries if not path.is_file()]
+    if missing:
+        raise GlsError(f"Liberty files missing: {', '.join(missing)}")
+    cone = out / "cone.v"
+    roots = " ".join(f"o:{name}" for name in CONTROL_OUTPUTS + ("apb_prdata",))
+
+    # Read the netlist one module at a time, because Yosys holds the syntax tree of a whole file
+    modules = split_modules(netlist, out / "modules")
+    script = out / "cone.ys"
+    script.write_text(
+        "\n".join(
+            [
+                f"read_liberty -lib {' '.join(str(path) for path in libraries)}",
+                f"read_verilog -lib {MACRO_MODELS}",
+                *[f"read_verilog {path}" for path in modules],
+                "hierarchy -check -top sk_top",
+                "flatten",
+                f"tee -q -o {out / 'netlist_stat.txt'} stat",
+                f"select -set cone {roots} %ci*",
+                "delete c:* @cone %d",
+                "opt_clean",
+                f"tee -q -o {out / 'cone_stat.txt'} stat",
+                f"write_verilog -noattr {cone}",
+            ]
+        )
+        + "\n"
+    )
+    log(f"cutting the cone of the control outputs out of the netlist with yosys ({script})")
+    code, seconds, peak = run_logged(["yosys", "-q", "-l", str(out / "cone.log"), str(script)], out / "cone.out", limit)
+    if code or not cone.is_file():
+        raise GlsError(f"yosys failed with exit code {code}, see {out / 'cone.log'}")
+    log(f"cone of {_stat_cells(out / 'cone_stat.txt')} cells of {_stat_cells(out / 'netlist_stat.txt')} in {seconds:.0f} s, peak memory {peak / 2**30:.2f} GB")
+    return cone
+
+
+def split_modules(netlist, folder):
+    """Write each module of the netlist to its own file."""
+    folder.mkdir(parents=True, exist_ok=True)
+    for stale in folder.glob("*.v"):
+        stale.unlink()
+    paths = []
+    handle = None
+    with open(netlist) as source:
+        for line in source:
+            if line.startswith("module "):
+                paths.append(folder / f"module{len(paths):04d}.v")
+                handle = open(paths[-1], "w")
+            if handle is not None:
+                handle.write(line)
+                if line.startswith("endmodule"):
+                    handle.close()
+                    handle = None
+    if not paths:
+        raise GlsError(f"no module found in {netlist}")
+    return paths
+
+
+def _stat_cells(path):
+    found = re.findall(r"^\s*(\d+)\s+(?:[\d.E+]+\s+)?cells\s*$", path.read_text(), re.MULTILINE)
+    return int(found[-1]) if found else 0
+
+
+def compile_reset_bench(netlist, out, limit):
+    vvp = out / "reset.vvp"
+    command = ["iverilog", "-g2012", "-o", str(vvp), "-s", "sk_gls_reset_tb", str(RESET_BENCH), str(netlist), str(MACRO_MODELS)]
+    command += [str(path) for path in cell_models()]
+    log(f"compiling the reset bench on the netlist: {' '.join(command)}")
+    code, seconds, peak = run_logged(command, out / "reset_compile.log", limit, prefix="gls")
+    if code:
+        raise GlsError(f"iverilog failed with exit code {code}, see {out / 'reset_compile.log'}")
+    log(f"compiled in {seconds:.0f} s, peak memory {peak / 2**30:.2f} GB")
+    return vvp
+
+
+def run_reset(vvp, out, config, reset_cycles, check_cycles, limit):
+    """Start every flop at X, hold rst_n low, release it and check the control outputs."""
+    plusargs = [f"+reset_cycles={reset_cycles}", f"+check_cycles={check_cycles}"]
+    plusargs += [f"+sk_{key.lower()}={value}" for key, value in config.parameters.items()]
+    command = ["vvp", "-n", str(vvp), *plusargs]
+    log(f"running the reset bench: {' '.join(command)}")
+    code, seconds, peak = run_logged(command, out / f"reset_{reset_cycles}.log", limit, prefix="gls-reset")
+    text = (out / f"reset_{reset_cycles}.log").read_text(errors="replace")
+    cycles = reset_cycles + check_cycles
+    log(f"reset bench ran {cycles} cycles in {seconds:.0f} s with elaboration ({cycles / seconds:.1f} cycles/s), peak memory {peak / 2**30:.2f} GB")
+    if code or "gls-reset: PASS" not in text:
+        raise GlsError(f"reset check with rst_n low for {reset_cycles} cycles failed (exit code {code}), see {out / f'reset_{reset_cycles}.log'}")
+    return peak
+
+
+def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit):
+    """Run one top-level cocotb case on the netlist in Icarus; the expected values come from the reference model."""
+    import cocotb_tools.runner as cocotb_runner
+    from cocotb_tools.check_results import get_results
+
+    for folder in TB_DIRS:
+        if str(folder) not in sys.path:
+            sys.path.insert(0, str(folder))
+    memory_file = out / "test_memory.txt"
+
+    class TimedIcarus(cocotb_runner.Icarus):
+        def _get_sim_cmd_prefix(self):
+            return ["timeout", "--kill-after=30", str(timeout), "/usr/bin/time", "-f", "%M", "-o", str(memory_file)]
+
+    runner = TimedIcarus()
+    sources = [netlist, MACRO_MODELS, *cell_models()]
+    build_dir = out / "icarus"
+    log(f"compiling sk_top from the netlist for cocotb into {build_dir}")
+    started = time.monotonic()
+    with MemoryWatch(limit) as watch:
+        try:
+            runner.build(
+                sources=[str(path) for path in sources],
+                hdl_toplevel="sk_top",
+                build_dir=build_dir,
+                timescale=TIMESCALE,
+                always=True,
+                log_file=out / "test_compile.log",
+            )
+        except (RuntimeError, SystemExit) as error:
+            raise GlsError(f"iverilog failed: {error}, see {out / 'test_compile.log'}") from None
+    if watch.exceeded:
+        raise GlsError("iverilog went above the memory limit")
+    log(f"compiled in {time.monotonic() - started:.0f} s, peak memory {watch.peak / 2**30:.2f} GB")
+
+    test_dir = out / f"{test_module}.{testcase}"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    results.unlink(missing_ok=True)
+    sim_log = test_dir / "sim.log"
+    plusargs = [f"+sk_seed={seed}", *config.plusargs()]
+    log(f"running {test_module}.{testcase} on the netlist, seed {seed}, log in {sim_log}")
+    started = time.monotonic()
+    status = 0
+    with MemoryWatch(limit) as watch:
+        progress = threading.Thread(target=_follow, args=(sim_log, watch), daemon=True)
+        progress.start()
+        try:
+            runner.test(
+                test_module=test_module,
+                hdl_toplevel="sk_top",
+                hdl_toplevel_lang="verilog",
+                testcase=testcase,
+                seed=seed,
+                plusargs=plusargs,
+                build_dir=build_dir,
+                test_dir=test_dir,
+                results_xml=str(results),
+                timescale=TIMESCALE,
+                log_file=sim_log,
+            )
+        except SystemExit as error:
+            status = error.code if isinstance(error.code, int) else 1
+        except RuntimeError:
+            status = 1
+    seconds = time.monotonic() - started
+    if watch.exceeded:
+        raise GlsError(f"vvp went above the memory limit, see {sim_log}")
+    peak = max(watch.peak, _time_peak(memory_file))
+    cycles = _sim_cycles(sim_log)
+    rate = f", {cycles / seconds:.1f} cycles/s" if cycles else ""
+    log(f"{test_module}.{testcase} ran {cycles} cycles in {seconds:.0f} s{rate}, peak memory {peak / 2**30:.2f} GB")
+    try:
+        tests, failed = get_results(results)
+    except RuntimeError as error:
+        raise GlsError(f"simulator exit code {status} (124 is the {timeout} s time-out), {error}, see {sim_log}") from None
+    if tests == 0 or failed:
+        reasons = "; ".join(failure_messages(results)) if failed else "no test ran"
+        raise GlsError(f"{test_module}.{testcase} failed on the netlist: {reasons}, see {sim_log}")
+    if status:
+        raise GlsError(f"simulator exit code {status}, see {sim_log}")
+    log(f"{test_module}.{testcase} passed on the netlist")
+    return peak
+
+
+def _follow(path, watch):
+    """Echo the testbench's own progress lines while the simulation runs."""
+    while not path.exists():
+        if watch._stop.wait(1):
+            return
+    with open(path, errors="replace") as handle:
+        while True:
+            line = handle.readline()
+            if not line:
+                if watch._stop.wait(1):
+                    return
+                continue
+            if re.search(r"sk_tb\.|FIGURE|Error|FAIL|PASS", line):
+                print(f"gls: | {line.rstrip()[:200]}", flush=True)
+
+
+def _time_peak(path):
+    try:
+        return int(path.read_text().split()[-1]) * 1024
+    except (OSError, IndexError, ValueError):
+        return 0
+
+
+def _sim_cycles(sim_log):
+    """Cycles simulated, from cocotb's closing summary."""
+    try:
+        text = sim_log.read_text(errors="replace")
+    except OSError:
+        return 0
+    found = re.findall(r"\*\* TESTS=\d+ .*?\s([\d.]+)\s+[\d.]+\s+[\d.]+\s+\*\*", text)
+    return int(float(found[-1]) * 1000 / CLOCK_PERIOD_PS) if found else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True, type=Path)
+    parser.add_argument("--build", default="small", choices=sorted(SHIPPED_BUILDS), help="build the netlist was synthesized at")
+    parser.add_argument("--out", default=REPO_ROOT / "build" / "gls", type=Path)
+    parser.add_argument("--steps", default="reset test", help="reset, test or both")
+    parser.add_argument("--reset-cycles", default="1,16", help="reset lengths to check, comma separated")
+    parser.add_argument("--check-cycles", default=200, type=int)
+    parser.add_argument("--test-module", default="test_attention_smoke")
+    parser.add_argument("--testcase", default="decode_and_masked_rows")
+    parser.add_argument("--seed", default=1, type=int)
+    parser.add_argument("--timeout", default=5400, type=int, help="seconds of the top-level case")
+    parser.add_argument("--memory-limit", default=6.0, type=float, help="GB a simulator may use")
+    args = parser.parse_args()
+
+    for tool in ("iverilog", "vvp"):
+        if shutil.which(tool) is None:
+            raise SystemExit(f"gls: FAILED, {tool} is not on PATH")
+    config = SHIPPED_BUILDS[args.build]
+    out = args.out.resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    limit = int(args.memory_limit * 2**30)
+    netlist = args.netlist.resolve()
+    started = time.monotonic()
+    peaks = []
+    try:
+        check_netlist(netlist)
+        steps = args.steps.split()
+        unknown = set(steps) - {"reset", "test"}
+        if unknown or not steps:
+            raise GlsError(f"unknown steps {' '.join(sorted(unknown))}, expected reset and test")
+        if "reset" in steps:
+            vvp = compile_reset_bench(control_cone(netlist, out, limit), out, limit)
+            for cycles in [int(value) for value in args.reset_cycles.split(",")]:
+                peaks.append(run_reset(vvp, out, config, cycles, args.check_cycles, limit))
+        if "test" in steps:
+            peaks.append(run_test(netlist, out, config, args.test_module, args.testcase, args.seed, args.timeout, limit))
+    except GlsError as error:
+        print(f"gls: FAILED, {error}", flush=True)
+        raise SystemExit(1) from None
+    log(f"PASS in {time.monotonic() - started:.0f} s, peak simulator memory {max(peaks) / 2**30:.2f} GB")
+
+
+if __name__ == "__main__":
+    main()
