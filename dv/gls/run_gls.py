@@ -23,13 +23,6 @@ CELL_FILES = (
     "asap7sc7p5t_SEQ_RVT_TT_220101.v",
     "asap7sc7p5t_SIMPLE_RVT_TT_201020.v",
 )
-LIBERTY_FILES = (
-    "asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz",
-    "asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz",
-    "asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz",
-    "asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib",
-    "asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz",
-)
 CONTROL_OUTPUTS = (
     "axi_r0_arvalid",
     "axi_r0_rready",
@@ -74,34 +67,26 @@ def cell_models():
 
 
 def check_netlist(netlist):
-    """Fail on a missing netlist or on a macro without a model, and count cells and macros."""
+    """Fail on a missing netlist or on a macro without a model."""
     if not netlist.is_file():
         raise GlsError(f"netlist {netlist} not found, run make synth first")
     modeled = set(re.findall(r"^module\s+(fake\w+)", MACRO_MODELS.read_text(), re.MULTILINE))
-    cells = 0
-    macros = {}
-    instance = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\(")
+    used = set()
     with open(netlist) as handle:
         for line in handle:
-            found = instance.match(line)
-            if not found or found.group(1) in ("module", "input", "output", "wire", "assign"):
-                continue
-            if found.group(1).endswith("_ASAP7_75t_R"):
-                cells += 1
-            elif found.group(1).startswith("fake"):
-                macros[found.group(1)] = macros.get(found.group(1), 0) + 1
-    unmodeled = sorted(set(macros) - modeled)
+            found = re.match(r"\s*(fake\w+)\s", line)
+            if found:
+                used.add(found.group(1))
+    unmodeled = sorted(used - modeled)
     if unmodeled:
         raise GlsError(f"no model for the macros {', '.join(unmodeled)}")
-    shapes = ", ".join(f"{count} {name}" for name, count in sorted(macros.items()))
-    log(f"netlist {netlist} has {cells} cells and {sum(macros.values())} macros ({shapes})")
-    return cells, macros
+    log(f"netlist {netlist}, macros {', '.join(sorted(used))}")
 
 
 class MemoryWatch:
     """Peak resident memory of the simulator processes under this one, with a limit that ends them."""
 
-    def __init__(self, limit_bytes, names=("vvp", "iverilog", "ivl", "yosys", "yosys.bin")):
+    def __init__(self, limit_bytes, names=("vvp", "iverilog", "ivl")):
         self.limit = limit_bytes
         self.names = names
         self.peak = 0
@@ -163,18 +148,22 @@ class MemoryWatch:
                         pass
 
 
-def run_logged(command, log_path, watch_limit, prefix="gls"):
+def run_logged(command, log_path, watch_limit, prefix="gls", names=("vvp", "iverilog", "ivl")):
     """Run a tool with its output in a log and on the console; return its exit code, seconds and peak memory."""
     started = time.monotonic()
-    with MemoryWatch(watch_limit) as watch, open(log_path, "w") as log_file:
+    first_line = None
+    with MemoryWatch(watch_limit, names) as watch, open(log_path, "w") as log_file:
         process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         for line in process.stdout:
+            first_line = first_line or time.monotonic()
             log_file.write(line)
+            log_file.flush()
             if line.startswith(prefix) or "error" in line.lower():
                 print(line, end="", flush=True)
         code = process.wait()
     if watch.exceeded:
         raise GlsError(f"{command[0]} went above the memory limit ({watch.exceeded / 2**30:.1f} GB), see {log_path}")
+    run_logged.after_first_line = time.monotonic() - (first_line or started)
     return code, time.monotonic() - started, watch.peak
 
 
@@ -184,69 +173,15 @@ def control_cone(netlist, out, limit):
     The cone keeps every cell and macro that can reach those outputs in any number of
     cycles, unchanged, so their values in simulation are those of the whole netlist.
     """
-    if shutil.which("yosys") is None:
-        raise GlsError("yosys is not on PATH")
-    libraries = [platform_dir() / "lib" / "NLDM" / name for name in LIBERTY_FILES]
-    missing = [str(path) for path in libraries if not path.is_file()]
-    if missing:
-        raise GlsError(f"Liberty files missing: {', '.join(missing)}")
     cone = out / "cone.v"
-    roots = " ".join(f"o:{name}" for name in CONTROL_OUTPUTS + ("apb_prdata",))
-
-    # Read the netlist one module at a time, because Yosys holds the syntax tree of a whole file
-    modules = split_modules(netlist, out / "modules")
-    script = out / "cone.ys"
-    script.write_text(
-        "\n".join(
-            [
-                f"read_liberty -lib {' '.join(str(path) for path in libraries)}",
-                f"read_verilog -lib {MACRO_MODELS}",
-                *[f"read_verilog {path}" for path in modules],
-                "hierarchy -check -top sk_top",
-                "flatten",
-                f"tee -q -o {out / 'netlist_stat.txt'} stat",
-                f"select -set cone {roots} %ci*",
-                "delete c:* @cone %d",
-                "opt_clean",
-                f"tee -q -o {out / 'cone_stat.txt'} stat",
-                f"write_verilog -noattr {cone}",
-            ]
-        )
-        + "\n"
-    )
-    log(f"cutting the cone of the control outputs out of the netlist with yosys ({script})")
-    code, seconds, peak = run_logged(["yosys", "-q", "-l", str(out / "cone.log"), str(script)], out / "cone.out", limit)
+    command = [sys.executable, str(GLS_DIR / "cone.py"), str(netlist), "--models", *[str(path) for path in cell_models()]]
+    command += [str(MACRO_MODELS), "--outputs", *CONTROL_OUTPUTS, "apb_prdata", "--out", str(cone), "--report", str(out / "cone_report.txt")]
+    log("cutting the cone of the control outputs and PRDATA out of the netlist")
+    code, seconds, peak = run_logged(command, out / "cone.log", limit, names=("python3", "python"))
     if code or not cone.is_file():
-        raise GlsError(f"yosys failed with exit code {code}, see {out / 'cone.log'}")
-    log(f"cone of {_stat_cells(out / 'cone_stat.txt')} cells of {_stat_cells(out / 'netlist_stat.txt')} in {seconds:.0f} s, peak memory {peak / 2**30:.2f} GB")
+        raise GlsError(f"the cone could not be cut (exit code {code}), see {out / 'cone.log'}")
+    log(f"cone written in {seconds:.0f} s, peak memory {peak / 2**30:.2f} GB")
     return cone
-
-
-def split_modules(netlist, folder):
-    """Write each module of the netlist to its own file."""
-    folder.mkdir(parents=True, exist_ok=True)
-    for stale in folder.glob("*.v"):
-        stale.unlink()
-    paths = []
-    handle = None
-    with open(netlist) as source:
-        for line in source:
-            if line.startswith("module "):
-                paths.append(folder / f"module{len(paths):04d}.v")
-                handle = open(paths[-1], "w")
-            if handle is not None:
-                handle.write(line)
-                if line.startswith("endmodule"):
-                    handle.close()
-                    handle = None
-    if not paths:
-        raise GlsError(f"no module found in {netlist}")
-    return paths
-
-
-def _stat_cells(path):
-    found = re.findall(r"^\s*(\d+)\s+(?:[\d.E+]+\s+)?cells\s*$", path.read_text(), re.MULTILINE)
-    return int(found[-1]) if found else 0
 
 
 def compile_reset_bench(netlist, out, limit):
@@ -265,12 +200,17 @@ def run_reset(vvp, out, config, reset_cycles, check_cycles, limit):
     """Start every flop at X, hold rst_n low, release it and check the control outputs."""
     plusargs = [f"+reset_cycles={reset_cycles}", f"+check_cycles={check_cycles}"]
     plusargs += [f"+sk_{key.lower()}={value}" for key, value in config.parameters.items()]
-    command = ["vvp", "-n", str(vvp), *plusargs]
+    # Flush every line, so that the time of the first line marks the end of elaboration
+    command = ["stdbuf", "-oL", "vvp", "-n", str(vvp), *plusargs]
     log(f"running the reset bench: {' '.join(command)}")
     code, seconds, peak = run_logged(command, out / f"reset_{reset_cycles}.log", limit, prefix="gls-reset")
     text = (out / f"reset_{reset_cycles}.log").read_text(errors="replace")
     cycles = reset_cycles + check_cycles
-    log(f"reset bench ran {cycles} cycles in {seconds:.0f} s with elaboration ({cycles / seconds:.1f} cycles/s), peak memory {peak / 2**30:.2f} GB")
+    running = max(run_logged.after_first_line, 1e-3)
+    log(
+        f"reset bench ran {cycles} cycles in {seconds:.0f} s, {seconds - running:.0f} s of them elaboration "
+        f"({cycles / running:.1f} cycles/s), peak memory {peak / 2**30:.2f} GB"
+    )
     if code or "gls-reset: PASS" not in text:
         raise GlsError(f"reset check with rst_n low for {reset_cycles} cycles failed (exit code {code}), see {out / f'reset_{reset_cycles}.log'}")
     return peak

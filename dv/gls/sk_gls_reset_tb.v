@@ -138,6 +138,7 @@ module sk_gls_reset_tb;
   integer failures = 0;
   integer checked = 0;
   reg in_reset = 1'b1;
+  integer release_cycle = -1;
   reg [31:0] params_value;
 
   // Control outputs, in the order of the list printed at the start
@@ -156,7 +157,10 @@ module sk_gls_reset_tb;
   };
 
   // Value each control output must have with no access and no job, X for any known value
+  // The flops leave their reset state at the first edge that samples rst_n high, so RREADY
+  // and BREADY may still be low in the cycle in which rst_n rises.
   wire [CONTROLS-1:0] expect_in_reset = 10'b00000000x0;
+  wire [CONTROLS-1:0] expect_at_release = 10'b0x0x00x000;
   wire [CONTROLS-1:0] expect_after_reset = {1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'bx, 1'bx, 1'b0};
 
   integer x_count[0:CONTROLS-1];
@@ -197,8 +201,10 @@ module sk_gls_reset_tb;
   task check_controls;
     reg [CONTROLS-1:0] expected;
     begin
-      expected = in_reset ? expect_in_reset : expect_after_reset;
+      expected = in_reset ? expect_in_reset : cycle == release_cycle ? expect_at_release : expect_after_reset;
       checked = checked + 1;
+      if (cycle == release_cycle)
+        $display("gls-reset: cycle %0d: first cycle with rst_n high, control outputs read %b", cycle, control);
       for (index = 0; index < CONTROLS; index = index + 1) begin
         if (control[CONTROLS-1-index] !== 1'b0 && control[CONTROLS-1-index] !== 1'b1) begin
           if (x_count[index] == 0) begin
@@ -318,6 +324,7 @@ module sk_gls_reset_tb;
     // Hold reset, then release it with an APB read in the first cycle
     repeat (reset_cycles) next_cycle;
     in_reset = 1'b0;
+    release_cycle = cycle;
     rst_n = 1'b1;
     apb_read(12'h000, ID_VALUE, 1'b0, "ID");
     apb_read(12'h004, params_value, 1'b0, "PARAMS");
