@@ -193,6 +193,7 @@ def compile_reset_bench(netlist, out, limit):
     if code:
         raise GlsError(f"iverilog failed with exit code {code}, see {out / 'reset_compile.log'}")
     log(f"compiled in {seconds:.0f} s, peak memory {peak / 2**30:.2f} GB")
+    compile_reset_bench.peak = peak
     return vvp
 
 
@@ -246,10 +247,13 @@ def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit):
                 log_file=out / "test_compile.log",
             )
         except (RuntimeError, SystemExit) as error:
+            if watch.exceeded:
+                raise GlsError(
+                    f"iverilog went above the memory limit after {time.monotonic() - started:.0f} s, so {test_module}.{testcase} did not run"
+                ) from None
             raise GlsError(f"iverilog failed: {error}, see {out / 'test_compile.log'}") from None
-    if watch.exceeded:
-        raise GlsError("iverilog went above the memory limit")
     log(f"compiled in {time.monotonic() - started:.0f} s, peak memory {watch.peak / 2**30:.2f} GB")
+    compile_peak = watch.peak
 
     test_dir = out / f"{test_module}.{testcase}"
     test_dir.mkdir(parents=True, exist_ok=True)
@@ -284,7 +288,7 @@ def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit):
     seconds = time.monotonic() - started
     if watch.exceeded:
         raise GlsError(f"vvp went above the memory limit, see {sim_log}")
-    peak = max(watch.peak, _time_peak(memory_file))
+    peak = max(compile_peak, watch.peak, _time_peak(memory_file))
     cycles = _sim_cycles(sim_log)
     rate = f", {cycles / seconds:.1f} cycles/s" if cycles else ""
     log(f"{test_module}.{testcase} ran {cycles} cycles in {seconds:.0f} s{rate}, peak memory {peak / 2**30:.2f} GB")
@@ -367,6 +371,7 @@ def main():
             raise GlsError(f"unknown steps {' '.join(sorted(unknown))}, expected reset and test")
         if "reset" in steps:
             vvp = compile_reset_bench(control_cone(netlist, out, limit), out, limit)
+            peaks.append(compile_reset_bench.peak)
             for cycles in [int(value) for value in args.reset_cycles.split(",")]:
                 peaks.append(run_reset(vvp, out, config, cycles, args.check_cycles, limit))
         if "test" in steps:
