@@ -762,6 +762,81 @@ These runs were made on 2026-12-21 on an 8-core machine shared with synthesis, s
      - 87 s
      - 0.81 GB
 
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the netlist that ``make synth`` writes for the smallest build in Icarus Verilog, with the ASAP7 cell models of the platform (``$FLOW_HOME/platforms/asap7/verilog/stdcell``), and fails on an X on a control output, on a failing case, on a missing netlist and on a tool error. It is not part of CI. ``GLS_NETLIST`` names another netlist, ``GLS_STEPS`` selects the steps (``reset``, ``test`` or both) and ``GLS_MEMORY_LIMIT`` (6 GB) is the memory at which the runner stops a simulator. The runner is ``dv/gls/run_gls.py`` and writes into ``build/gls``.
+
+The platform's macro models cannot be used. The two fakeram shapes of the smallest build (128x64 and 64x256) have only empty black-box modules, the other fakeram models OR the write data into the word and drive X on ``rd_out`` while ``ce_in`` is low, two of the three fakeregfile models have the ports of the single-port RAM, and the third does not compile. ``dv/gls/sk_gls_macros.v`` holds the models used instead. A fakeram writes the whole word, returns the old word in a write cycle and holds ``rd_out`` between reads. A fakeregfile writes the bits selected by ``wmask_in``, and a read of the word written in the same cycle returns the old word. An unknown enable, or an unknown address in a write, turns the whole array to X, and every word starts at X.
+
+Reset from X
+~~~~~~~~~~~~
+
+Icarus needs about 9 kB per cell to compile a netlist, so the whole smallest build (1.75 million cells) does not fit the memory limit. The reset step therefore first cuts the netlist down with ``dv/gls/cone.py`` to the sequential cone of influence of the control outputs and PRDATA, that is every cell and macro from which they can be reached in any number of cycles. The cells are kept unchanged, so these outputs take exactly the values of the whole netlist. Every other output is left undriven. ``cone_report.txt`` gives the size of the cone of each output by unit.
+
+The bench ``dv/gls/sk_gls_reset_tb.v`` starts every flop and RAM word at X, with every input known, AXI ready inputs high and valid inputs low. It holds ``rst_n`` low for 1 cycle and then for 16 cycles in a second run, because the interface sets no minimum and the testbench uses 16. In the first cycle with ``rst_n`` high it starts an APB read, then reads ID, PARAMS, STATUS, CTRL, IRQ_STATUS, the STATUS of ring 0 and an unmapped address, each with one wait state and the reset value of the interface specification. It checks the control outputs in every cycle from the first clock edge in reset to 200 cycles after the release, and prints every output that is X or at a wrong value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Control output
+     - In reset, from the first edge
+     - First cycle with ``rst_n`` high
+     - Later, without a job
+   * - ``axi_r0_arvalid``, ``axi_r1_arvalid``, ``axi_w_awvalid``, ``axi_w_wvalid``
+     - 0
+     - 0
+     - 0
+   * - ``axi_r0_rready``, ``axi_r1_rready``, ``axi_w_bready``
+     - 0
+     - 0 or 1
+     - 1
+   * - ``apb_pready``
+     - 0
+     - 0 or 1
+     - APB timing
+   * - ``apb_pslverr``
+     - 0 or 1
+     - 0 or 1
+     - as the access requires
+   * - ``irq``
+     - 0
+     - 0
+     - 0
+
+The ready outputs may still be low in the first cycle with ``rst_n`` high, because the flops leave their reset state only at the first edge that samples ``rst_n`` high. The other outputs carry data, and AXI and APB allow them to be X while their VALID, or PREADY, is low. The bench fails on an X on a channel while it is valid and counts the cycles with X while it is idle. Only PRDATA is in the cone, so the address and W channel outputs are undriven in this run and their counts say nothing about the netlist.
+
+Top-level case
+~~~~~~~~~~~~~~
+
+The test step runs ``decode_and_masked_rows`` of ``dv/tests/test_attention_smoke.py`` through cocotb on the whole netlist in Icarus, with the expected values of the reference model as on the RTL. The case needs every data output, so no cone can be cut for it. Its compile needs about 16 GB, and ``GLS_MEMORY_LIMIT`` stops it on a 24 GB machine shared with other runs. Verilator cannot be used either, because the platform models its flops with UDP tables, and the replacement models of the flow cover only ``DFFHQNx1`` to ``DFFHQNx3`` while the netlist uses ``DFFHQx4``.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+The netlist is that of ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'`` on the RTL of f9fb424, with 1,754,667 cells and 130 macros. Its cone has 595,174 cells and 34 macros. The Rice decoders of both planes make up 370,772 cells of it, because the number of words they take depends on the data, while RREADY and BREADY come straight from one flop each. The runs shared an 8-core machine with a load of about 17.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Commit
+     - Result
+     - Time
+     - Peak memory
+   * - ``make gls``
+     - 45d77ec
+     - failed. The reset check passed with ``rst_n`` low for 1 and for 16 cycles: no control output was X or at a wrong value from the first cycle with ``rst_n`` high, and every register read returned its reset value with one wait state. The top-level case did not run, because the runner stopped Icarus at 6.1 GB, 76 s into its compile of the whole netlist.
+     - 717 s
+     - 5.37 GB (compile of the cone), 1.96 GB (simulation at 3.9 to 4.1 cycles/s)
+   * - ``python3 -m pytest dv/tests/test_attention_smoke.py -k "decode_and_masked_rows and small"``
+     - f9fb424
+     - passed on the RTL in 5,027 cycles
+     - 287 s with the Verilator build
+     - 0.45 GB
+
+Before the first clock edge in reset every control output is X, as a synchronous reset gives. At 4 cycles/s the 5,027 cycles of the top-level case would take more than 20 minutes on the cone alone, and the whole netlist is three times larger.
+
 Continuous integration
 ----------------------
 
