@@ -809,7 +809,7 @@ The ready outputs may still be low in the first cycle with ``rst_n`` high, becau
 Top-level case
 ~~~~~~~~~~~~~~
 
-The test step runs ``decode_and_masked_rows`` of ``dv/tests/test_attention_smoke.py`` through cocotb on the whole netlist in Icarus, with the expected values of the reference model as on the RTL. The case needs every data output, so no cone can be cut for it. Its compile needs about 16 GB, and ``GLS_MEMORY_LIMIT`` stops it on a 24 GB machine shared with other runs. Verilator cannot be used either, because the platform models its flops with UDP tables, and the replacement models of the flow cover only ``DFFHQNx1`` to ``DFFHQNx3`` while the netlist uses ``DFFHQx4``.
+The test step runs ``decode_and_masked_rows`` of ``dv/tests/test_attention_smoke.py`` through cocotb on the whole netlist in Icarus, with the expected values of the reference model as on the RTL. The case needs every data output, so no cone can be cut for it. At the 9 kB per cell of the cone its compile would need about 16 GB, and ``GLS_MEMORY_LIMIT`` stops it on a 24 GB machine shared with other runs. Verilator cannot be used either, because the platform models its flops with UDP tables, and the replacement models of the flow cover only ``DFFHQNx1`` to ``DFFHQNx3`` while the netlist uses ``DFFHQx4``.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -826,7 +826,7 @@ The netlist is that of ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 M
      - Peak memory
    * - ``make gls``
      - 45d77ec
-     - failed. The reset check passed with ``rst_n`` low for 1 and for 16 cycles: no control output was X or at a wrong value from the first cycle with ``rst_n`` high, and every register read returned its reset value with one wait state. The top-level case did not run, because the runner stopped Icarus at 6.1 GB, 76 s into its compile of the whole netlist.
+     - failed. The reset check passed with ``rst_n`` low for 1 and for 16 cycles. No control output was X or at a wrong value from the first cycle with ``rst_n`` high, and every register read returned its reset value with one wait state. The top-level case did not run, because the runner stopped Icarus at 6.1 GB, 76 s into its compile of the whole netlist.
      - 717 s
      - 5.37 GB (compile of the cone), 1.96 GB (simulation at 3.9 to 4.1 cycles/s)
    * - ``python3 -m pytest dv/tests/test_attention_smoke.py -k "decode_and_masked_rows and small"``

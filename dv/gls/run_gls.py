@@ -91,7 +91,7 @@ class MemoryWatch:
         self.names = names
         self.peak = 0
         self.exceeded = None
-        self._stop = threading.Event()
+        self.stopped = threading.Event()
         self._thread = threading.Thread(target=self._run, daemon=True)
 
     def __enter__(self):
@@ -99,7 +99,7 @@ class MemoryWatch:
         return self
 
     def __exit__(self, *exc):
-        self._stop.set()
+        self.stopped.set()
         self._thread.join()
 
     def _children(self):
@@ -122,7 +122,7 @@ class MemoryWatch:
         return found
 
     def _run(self):
-        while not self._stop.wait(2):
+        while not self.stopped.wait(2):
             total = 0
             watched = []
             for pid in self._children():
@@ -308,13 +308,13 @@ def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit):
 def _follow(path, watch):
     """Echo the testbench's own progress lines while the simulation runs."""
     while not path.exists():
-        if watch._stop.wait(1):
+        if watch.stopped.wait(1):
             return
     with open(path, errors="replace") as handle:
         while True:
             line = handle.readline()
             if not line:
-                if watch._stop.wait(1):
+                if watch.stopped.wait(1):
                     return
                 continue
             if re.search(r"sk_tb\.|FIGURE|Error|FAIL|PASS", line):
