@@ -174,6 +174,12 @@ def control_cone(netlist, out, limit):
     cycles, unchanged, so their values in simulation are those of the whole netlist.
     """
     cone = out / "cone.v"
+
+    # Reuse a cone cut from the same netlist with the same tools
+    sources = [netlist, GLS_DIR / "cone.py", MACRO_MODELS, Path(__file__)]
+    if cone.is_file() and all(cone.stat().st_mtime > path.stat().st_mtime for path in sources):
+        log(f"reusing the cone in {cone}")
+        return cone
     command = [sys.executable, str(GLS_DIR / "cone.py"), str(netlist), "--models", *[str(path) for path in cell_models()]]
     command += [str(MACRO_MODELS), "--outputs", *CONTROL_OUTPUTS, "apb_prdata", "--out", str(cone), "--report", str(out / "cone_report.txt")]
     log("cutting the cone of the control outputs and PRDATA out of the netlist")
@@ -234,7 +240,7 @@ def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit):
     runner = TimedIcarus()
     sources = [netlist, MACRO_MODELS, *cell_models()]
     build_dir = out / "icarus"
-    log(f"compiling sk_top from the netlist for cocotb into {build_dir}")
+    log(f"compiling sk_top from {netlist} for cocotb into {build_dir}")
     started = time.monotonic()
     with MemoryWatch(limit) as watch:
         try:
@@ -346,8 +352,8 @@ def main():
     parser.add_argument("--steps", default="reset test", help="reset, test or both")
     parser.add_argument("--reset-cycles", default="1,16", help="reset lengths to check, comma separated")
     parser.add_argument("--check-cycles", default=200, type=int)
-    parser.add_argument("--test-module", default="test_attention_smoke")
-    parser.add_argument("--testcase", default="decode_and_masked_rows")
+    parser.add_argument("--case", default="test_registers.access_in_first_cycle_after_reset", help="top-level case as module.test")
+    parser.add_argument("--case-netlist", default="cone", choices=("cone", "full"), help="the cone of the reset step or the whole netlist")
     parser.add_argument("--seed", default=1, type=int)
     parser.add_argument("--timeout", default=5400, type=int, help="seconds of the top-level case")
     parser.add_argument("--memory-limit", default=6.0, type=float, help="GB a simulator may use")
@@ -369,13 +375,18 @@ def main():
         unknown = set(steps) - {"reset", "test"}
         if unknown or not steps:
             raise GlsError(f"unknown steps {' '.join(sorted(unknown))}, expected reset and test")
+        cone = None
         if "reset" in steps:
-            vvp = compile_reset_bench(control_cone(netlist, out, limit), out, limit)
+            cone = control_cone(netlist, out, limit)
+            vvp = compile_reset_bench(cone, out, limit)
             peaks.append(compile_reset_bench.peak)
             for cycles in [int(value) for value in args.reset_cycles.split(",")]:
                 peaks.append(run_reset(vvp, out, config, cycles, args.check_cycles, limit))
         if "test" in steps:
-            peaks.append(run_test(netlist, out, config, args.test_module, args.testcase, args.seed, args.timeout, limit))
+            test_module, _, testcase = args.case.partition(".")
+            if args.case_netlist == "cone":
+                cone = cone or control_cone(netlist, out, limit)
+            peaks.append(run_test(cone if args.case_netlist == "cone" else netlist, out, config, test_module, testcase, args.seed, args.timeout, limit))
     except GlsError as error:
         print(f"gls: FAILED, {error}", flush=True)
         raise SystemExit(1) from None
