@@ -3,7 +3,7 @@
 import logging
 
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, First, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer
 
 from .apb import ApbDriver
 from .axi_mem import AxiMemorySystem, ReadPortConfig, WritePortConfig
@@ -14,6 +14,7 @@ CLOCK_PERIOD_PS = 2778
 MEMORY_LATENCY = 180
 LATENCY_JITTER = 24
 APB_INPUTS = ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata", "apb_pstrb", "apb_pprot")
+AXI_HANDSHAKE_INPUTS = ("axi_r0_arready", "axi_r0_rvalid", "axi_r1_arready", "axi_r1_rvalid", "axi_w_awready", "axi_w_wready", "axi_w_bvalid")
 
 
 class ResetError(AssertionError):
@@ -89,6 +90,13 @@ class TopEnv:
         for name in APB_INPUTS:
             getattr(self.dut, name).value = 0
         Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
+
+        # Start the memory models one cycle later on a netlist, whose outputs stay X until an edge in reset
+        if plusarg_int("sk_x_start", 0):
+            for name in AXI_HANDSHAKE_INPUTS:
+                getattr(self.dut, name).value = 0
+            await RisingEdge(self.dut.clk)
+            await FallingEdge(self.dut.clk)
         self.mem.start()
         self.apb = ApbDriver(self.dut, seed=self.seed, verbose=self.apb_verbose)
         self.watchdog.start()
