@@ -266,7 +266,7 @@ def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit):
     results = test_dir / "results.xml"
     results.unlink(missing_ok=True)
     sim_log = test_dir / "sim.log"
-    plusargs = [f"+sk_seed={seed}", *config.plusargs()]
+    plusargs = [f"+sk_seed={seed}", "+sk_x_start=1", *config.plusargs()]
     log(f"running {test_module}.{testcase} on the netlist, seed {seed}, log in {sim_log}")
     started = time.monotonic()
     status = 0
