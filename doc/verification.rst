@@ -809,12 +809,16 @@ The ready outputs may still be low in the first cycle with ``rst_n`` high, becau
 Top-level case
 ~~~~~~~~~~~~~~
 
-The test step runs ``decode_and_masked_rows`` of ``dv/tests/test_attention_smoke.py`` through cocotb on the whole netlist in Icarus, with the expected values of the reference model as on the RTL. The case needs every data output, so no cone can be cut for it. At the 9 kB per cell of the cone its compile would need about 16 GB, and ``GLS_MEMORY_LIMIT`` stops it on a 24 GB machine shared with other runs. Verilator cannot be used either, because the platform models its flops with UDP tables, and the replacement models of the flow cover only ``DFFHQNx1`` to ``DFFHQNx3`` while the netlist uses ``DFFHQx4``.
+The test step runs one case of ``dv/tests`` through cocotb in Icarus, with the expected values of the reference model as on the RTL. By default it is ``access_in_first_cycle_after_reset`` of ``dv/tests/test_registers.py``, on the cone of the reset step. The case resets the block for 2, 3 and 17 cycles with a doorbell write in the first cycle after each release, and compares every register with the register file of the model. It observes only PRDATA, PREADY, PSLVERR, ``irq`` and the VALID and READY outputs, which are all in the cone. A VALID that rose would make the memory model read the undriven address outputs, which fails the case.
+
+The runner passes ``+sk_x_start=1``, so that ``TopEnv`` holds the AXI handshake inputs low and starts the memory models one cycle later than on the RTL. On the netlist every output is X until the first clock edge in reset, and the models would fail on their first sample.
+
+``GLS_CASE`` and ``GLS_CASE_NETLIST=full`` run another case on the whole netlist, for example ``test_attention_smoke.decode_and_masked_rows``, which needs every data output. At the 9 kB per cell of the cone its compile would need about 16 GB, and ``GLS_MEMORY_LIMIT`` stops it on a 24 GB machine shared with other runs. Verilator cannot take the netlist either, because the platform models its flops with UDP tables, and the replacement models of the flow cover only ``DFFHQNx1`` to ``DFFHQNx3`` while the netlist uses ``DFFHQx4``.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The netlist is that of ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'`` on the RTL of f9fb424, with 1,754,667 cells and 130 macros. Its cone has 595,174 cells and 34 macros. The Rice decoders of both planes make up 370,772 cells of it, because the number of words they take depends on the data, while RREADY and BREADY come straight from one flop each. The runs shared an 8-core machine with a load of about 17.
+The netlist is that of ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'`` on the RTL of f9fb424, with 1,754,667 cells and 130 macros. Its cone has 595,174 cells and 34 macros. The Rice decoders of both planes make up 370,772 cells of it, because the number of words they take depends on the data, while RREADY and BREADY come straight from one flop each. The runs shared an 8-core machine with a load of 12 to 17.
 
 .. list-table::
    :header-rows: 1
@@ -825,17 +829,27 @@ The netlist is that of ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 M
      - Time
      - Peak memory
    * - ``make gls``
+     - 7c6455c
+     - passed. The reset check passed with ``rst_n`` low for 1 and for 16 cycles. No control output was X or at a wrong value from the first cycle with ``rst_n`` high, and every register read returned its reset value with one wait state. ``access_in_first_cycle_after_reset`` passed on the cone in 501 cycles, as on the RTL.
+     - 783 s
+     - 5.38 GB (compile of the cone), 1.96 GB (reset bench, 4.9 to 6.0 cycles/s), 2.6 GB (case, 4.3 cycles/s)
+   * - ``make gls``, with ``decode_and_masked_rows`` on the whole netlist as the case
      - 45d77ec
-     - failed. The reset check passed with ``rst_n`` low for 1 and for 16 cycles. No control output was X or at a wrong value from the first cycle with ``rst_n`` high, and every register read returned its reset value with one wait state. The top-level case did not run, because the runner stopped Icarus at 6.1 GB, 76 s into its compile of the whole netlist.
+     - failed. The reset check passed as above. The case did not run, because the runner stopped Icarus at 6.1 GB, 76 s into its compile of the whole netlist.
      - 717 s
-     - 5.37 GB (compile of the cone), 1.96 GB (simulation at 3.9 to 4.1 cycles/s)
+     - 6.1 GB (stopped)
+   * - ``python3 -m pytest dv/tests/test_registers.py -k "access_in_first_cycle_after_reset and small"``
+     - df42936
+     - passed on the RTL in 501 cycles
+     - 9 s
+     - 0.07 GB
    * - ``python3 -m pytest dv/tests/test_attention_smoke.py -k "decode_and_masked_rows and small"``
      - f9fb424
      - passed on the RTL in 5,027 cycles
      - 287 s with the Verilator build
      - 0.45 GB
 
-Before the first clock edge in reset every control output is X, as a synchronous reset gives. At 4 cycles/s the 5,027 cycles of the top-level case would take more than 20 minutes on the cone alone, and the whole netlist is three times larger.
+Before the first clock edge in reset every control output is X, as a synchronous reset gives. At 4 cycles/s the 5,027 cycles of the decode case would take more than 20 minutes on the cone alone, and the whole netlist is three times larger.
 
 Continuous integration
 ----------------------
