@@ -829,17 +829,17 @@ The netlist is that of ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 M
      - Time
      - Peak memory
    * - ``make gls``
-     - 7c6455c
+     - f0babe7
      - passed. The reset check passed with ``rst_n`` low for 1 and for 16 cycles. No control output was X or at a wrong value from the first cycle with ``rst_n`` high, and every register read returned its reset value with one wait state. ``access_in_first_cycle_after_reset`` passed on the cone in 501 cycles, as on the RTL.
      - 783 s
      - 5.38 GB (compile of the cone), 1.96 GB (reset bench, 4.9 to 6.0 cycles/s), 2.6 GB (case, 4.3 cycles/s)
    * - ``make gls``, with ``decode_and_masked_rows`` on the whole netlist as the case
-     - 45d77ec
+     - fa7c4d4
      - failed. The reset check passed as above. The case did not run, because the runner stopped Icarus at 6.1 GB, 76 s into its compile of the whole netlist.
      - 717 s
      - 6.1 GB (stopped)
    * - ``python3 -m pytest dv/tests/test_registers.py -k "access_in_first_cycle_after_reset and small"``
-     - df42936
+     - 700368c
      - passed on the RTL in 501 cycles
      - 9 s
      - 0.07 GB
