@@ -146,7 +146,7 @@ Ports
 AXI use
 ~~~~~~~
 
-Every burst is INCR with size 6 (64-byte beats), at most 64 beats long, and never crosses a 4 KiB boundary. ARCACHE and AWCACHE are 4'b0011, PROT is 3'b000 and LOCK is 0. Data is little-endian: byte ``k`` of a beat is ``data[8k+7:8k]``. The engine keeps RREADY and BREADY high whenever it is out of reset, because it reserves buffer space before it issues a read. A response with RRESP or BRESP other than OKAY is an error of the job that issued the transaction.
+Every burst is INCR with size 6 (64-byte beats), at most 64 beats long, and never crosses a 4 KiB boundary. ARCACHE and AWCACHE are 4'b0011, PROT is 3'b000 and LOCK is 0. Data is little-endian: byte ``k`` of a beat is ``data[8k+7:8k]``. The engine keeps RREADY and BREADY high from the first clock edge after reset, because it reserves buffer space before it issues a read. A response with RRESP or BRESP other than OKAY is an error of the job that issued the transaction.
 
 .. list-table::
    :header-rows: 1
@@ -194,7 +194,7 @@ The memory may return responses of different IDs in any order, and it may hold R
 Registers
 ---------
 
-APB timing: every access has exactly one wait state (PREADY low in the first access-phase cycle, high in the second). While ``rst_n`` is low PREADY is low. PSLVERR is raised (with PREADY) for every address not listed below (including unlisted offsets inside a ring or slot block); such a read returns 0 and such a write changes nothing. An address with bits [1:0] not zero also raises PSLVERR. Writes to read-only registers are ignored without error, and write-only registers read 0. PSTRB is honoured per byte on every written register except COMMIT, which commits on any write. Reserved bits read 0. When the engine sets a status bit in the same cycle as a write clears it, the bit stays set.
+APB timing: every access has exactly one wait state (PREADY low in the first access-phase cycle, high in the second). During reset (see Reset) PREADY is low. PSLVERR is raised (with PREADY) for every address not listed below (including unlisted offsets inside a ring or slot block); such a read returns 0 and such a write changes nothing. An address with bits [1:0] not zero also raises PSLVERR. Writes to read-only registers are ignored without error, and write-only registers read 0. PSTRB is honoured per byte on every written register except COMMIT, which commits on any write. Reserved bits read 0. When the engine sets a status bit in the same cycle as a write clears it, the bit stays set.
 
 Global registers:
 
@@ -861,7 +861,7 @@ You must follow these rules, because the engine cannot see your block tables cha
 Reset
 -----
 
-While ``rst_n`` is low, every VALID and READY output of the AXI ports and PREADY are low, so no port accepts or offers a transfer, and ``irq`` is low. Reset sets every register to its reset value, empties the rings (HEAD and TAIL 0, completion TAIL 0), clears the job table, both contexts and every cached translation, and clears the counters. In the first cycle after ``rst_n`` rises, an APB access proceeds normally (one wait state) and a doorbell write takes effect.
+Because the reset is synchronous, the outputs take their reset values at the first rising edge of ``clk`` with ``rst_n`` low. From that edge until ``rst_n`` is sampled high, every VALID and READY output of the AXI ports and PREADY are low, so no port accepts or offers a transfer, and ``irq`` is low. RREADY and BREADY rise at the first edge that samples ``rst_n`` high. Reset sets every register to its reset value, empties the rings (HEAD and TAIL 0, completion TAIL 0), clears the job table, both contexts and every cached translation, and clears the counters. In the first cycle after ``rst_n`` rises, an APB access proceeds normally (one wait state) and a doorbell write takes effect.
 
 The engine does not recognize responses to transactions issued before a reset. You must reset the attached AXI interconnect and memory path together with the engine, so that every outstanding transaction is discarded. To reset the engine alone, clear CTRL.ENABLE, abort the rings or let them finish, wait until STATUS.IDLE reads 1 (nothing in flight on any port), and then assert ``rst_n``.
 
