@@ -275,7 +275,7 @@ export SYNTH_BUILD
 # The top at the default build, which fits a 24 GB machine: about two hours and 15 GB at its peak
 SYNTH_TOP_PARAMS ?= LANES=512 MAX_HEAD_DIM=256 MAX_BURSTS=8 BTC_ENTRIES=256
 
-.PHONY: synth synth-units layout gls
+.PHONY: synth synth-units layout gls pnr
 
 synth-units:
 	@mkdir -p $(SYNTH_BUILD)
@@ -330,3 +330,19 @@ gls:
 	@test -f "$(GLS_NETLIST)" || { echo "gls: netlist $(GLS_NETLIST) not found, run make synth first"; exit 1; }
 	$(PYTHON) dv/gls/run_gls.py --netlist $(GLS_NETLIST) --build $(GLS_BUILD) --out $(GLS_DIR) \
 	  --steps "$(GLS_STEPS)" --case $(GLS_CASE) --case-netlist $(GLS_CASE_NETLIST) --memory-limit $(GLS_MEMORY_LIMIT)
+
+# Release sign-off outside CI: each design of PNR_DESIGNS laid out to the end, then the
+# smallest build synthesized (reused when its sources are unchanged) and simulated at gate level.
+# sk_top itself is too large to lay out on one machine, see Layout in doc/synthesis.rst.
+PNR_DESIGNS ?= sk_regs
+PNR_GLS_PARAMS := LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16
+
+pnr:
+	@for design in $(PNR_DESIGNS); do \
+	  echo "pnr: laying out $$design"; \
+	  $(MAKE) --no-print-directory layout LAYOUT_DESIGN=$$design || exit 1; \
+	done
+	@echo "pnr: synthesizing sk_top at $(PNR_GLS_PARAMS) for the gate-level checks"
+	@$(MAKE) --no-print-directory synth SYNTH_TOP_PARAMS="$(PNR_GLS_PARAMS)"
+	@$(MAKE) --no-print-directory gls
+	@echo "pnr: every layout of $(PNR_DESIGNS) and the gate-level checks passed"
