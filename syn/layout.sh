@@ -111,6 +111,19 @@ fi
 pin_tracks=4
 area=$(awk '/Chip area/ { value = $NF } END { print value + 0 }' "$stat")
 utilization=$(sed -n 's/^export CORE_UTILIZATION ?= *//p' "$root/syn/config.mk")
+
+# Spread sk_regs at a lower utilization and density
+# At 40% and 0.60 its padded cells filled 56% of the core evenly, and the
+# detailed router left 6,758 violations after its first pass, nine in ten of
+# them end-of-line and spacing on M2 between neighbouring pin accesses. More
+# room per cell gives the M2 stubs their own tracks. Other designs keep the
+# settings of syn/config.mk.
+case $design in
+  sk_regs)
+    utilization=35
+    flow_args+=(CORE_UTILIZATION="$utilization" PLACE_DENSITY=0.52)
+    ;;
+esac
 if [ -z "$utilization" ] || [ "$area" = 0 ]; then
   echo "layout: no cell area in $stat or no CORE_UTILIZATION in syn/config.mk" >&2
   exit 1
