@@ -113,11 +113,10 @@ area=$(awk '/Chip area/ { value = $NF } END { print value + 0 }' "$stat")
 utilization=$(sed -n 's/^export CORE_UTILIZATION ?= *//p' "$root/syn/config.mk")
 
 # Spread sk_regs at a lower utilization and density
-# At 40% and 0.60 its padded cells filled 56% of the core evenly, and the
-# detailed router left 6,758 violations after its first pass, nine in ten of
-# them end-of-line and spacing on M2 between neighbouring pin accesses. More
-# room per cell gives the M2 stubs their own tracks. Other designs keep the
-# settings of syn/config.mk.
+# At 40% and 0.60 its padded cells filled 56% of the core, and the detailed
+# router left 6,758 violations after its first pass and held up to 8.4 GB, so
+# no run was let finish. At 35% and 0.52 it leaves a tenth fewer and routes
+# clean in five passes, at 8.8 GB. Other designs keep syn/config.mk.
 case $design in
   sk_regs)
     utilization=35
