@@ -217,7 +217,7 @@ The run folder is ``build/layout/<design>``, or ``LAYOUT_BUILD/<design>`` when y
      - unset
      - A netlist from ``syn/run.sh`` at the same parameters. The flow then skips its own synthesis.
 
-The floorplan and placement settings in ``syn/config.mk`` are the same for every design:
+The floorplan and placement settings in ``syn/config.mk`` are the same for every design, apart from ``sk_regs`` (see below):
 
 .. list-table::
    :header-rows: 1
@@ -240,6 +240,8 @@ The floorplan and placement settings in ``syn/config.mk`` are the same for every
    * - ``MIN_ROUTING_LAYER``, ``MAX_ROUTING_LAYER``
      - M2, M7 (M4 to M7 for the clock)
      - The platform defaults.
+
+``syn/layout.sh`` lays out ``sk_regs`` at a ``CORE_UTILIZATION`` of 35 and a ``PLACE_DENSITY`` of 0.52. At 40 and 0.60 the padded cells filled 56% of the core evenly, and no detailed routing was let run to its end (see Routing time and memory). The lower figures give every cell about a seventh more room, and the die grows from 91.9 um to 98.1 um side. At these settings ``sk_regs`` routes without a violation (see Layout results).
 
 After the flow, ``syn/layout_report.py`` prints the worst setup and hold slack at WC and at BC, the instance area, the utilization, the macro count, the total power, the flow's run time and peak memory, the router's DRC count and whether any net is left unrouted. The slack of each corner comes from ``syn/corners.tcl``, which the flow runs after global routing and after the final report, because the stock reports give the worst slack over both corners only. The other figures come from the flow's metrics files, and run time and memory from the time line at the end of every step log. The script fails when a report, a figure or a step's time line is missing or a line does not parse, and it fails a layout with negative slack at either corner or any DRC violation. The flow stops with an error when detailed routing leaves a net unrouted, and ``syn/corners.tcl`` names its report after the finish stage only when every net is routed, so a run that reaches the finish report has no unrouted net. A run stopped at global routing prints its figures and then fails, because it has no detailed routing and no DRC count.
 
@@ -295,7 +297,7 @@ Before this rule the pins went on M4 and M5 at the platform's minimum spacing. `
 Routing time and memory
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The first layout of ``sk_regs`` (RTL and settings of d96477c, two threads, cells abutted) spent most of its time in pin access and in the passes of the detailed router. The second run has the same RTL and flow settings apart from the cell padding, and differs also in its thread count and in starting from the flow's own synthesis. Memory is given in GB of 1024 MB, as the tools print it.
+The first layout of ``sk_regs`` (RTL and settings of d96477c, two threads, cells abutted) spent most of its time in pin access and in the passes of the detailed router. The second run has the same RTL and flow settings apart from the cell padding, and differs also in its thread count and in starting from the flow's own synthesis. The fourth run is ``make layout`` on e4767b6, whose RTL is that of f9fb424 and whose ``sk_regs`` sources are unchanged since 0c3c320, at the lower utilization and density of Layout. It ran while the machine was at a load of 9 to 19 on 8 cores, and its router averaged 1.4 cores for its three threads. Memory is given in GB of 1024 MB, as the tools print it.
 
 .. list-table::
    :header-rows: 1
@@ -304,42 +306,52 @@ The first layout of ``sk_regs`` (RTL and settings of d96477c, two threads, cells
      - Cells abutted, d96477c, 2 threads
      - One free site per side, 5164d9c, 3 threads
      - Pins on four layers, 0c3c320, 3 threads
+     - 35% and 0.52, e4767b6, 3 threads
    * - floorplan to clock tree
      - 14.5 min (13.1 min of CPU)
      - 19.4 min (12.2 min of CPU)
      - 15.1 min (14.1 min of CPU)
+     - 15.4 min (14.8 min of CPU)
    * - pin access in global routing
      - 36.1 min (29.3 min of CPU)
      - 48 s (31 s of CPU)
      - 28 s (28 s of CPU)
+     - 24 s (23 s of CPU)
    * - global routing step
      - 40.5 min
      - 6.6 min
      - 4.9 min
+     - 3.2 min
    * - pin access in detailed routing
      - 22.9 min (28.8 min of CPU)
      - 55 s (29 s of CPU)
      - 17 s (28 s of CPU)
+     - 15 s (20 s of CPU)
    * - cell groups solved by pin access
      - 16,035
      - 25,565
      - 25,435
+     - 25,630
    * - first routing pass
      - 34.1 min (65.5 min of CPU), 6,889 violations
      - 72.7 min (60.0 min of CPU), 6,921 violations
      - 44.1 min (56.4 min of CPU), 6,758 violations
+     - 54.4 min (52.9 min of CPU), 6,170 violations
    * - second routing pass
      - 35.2 min (69.5 min of CPU), 890 violations
      - 29.9 min (64.5 min of CPU), 943 violations
      - ended at 11:11 UTC, three minutes in
+     - 31.6 min (54.0 min of CPU), 767 violations, then 369, 6 and none in the third to fifth passes (12 min)
    * - router memory at 10%, 20% and 30% of the first pass
      - 2.7, 4.6 and 5.8 GB
      - 3.0, 4.9 and 6.1 GB
      - about 3.3 GB at 10% and 6.3 GB at 30%
+     - 3.3, 5.5 and 6.7 GB
    * - peak memory of the router
      - 8.0 GB, when the out-of-memory killer ended it in the third pass
      - 8.4 GB in the second pass
      - 7.9 GB in the first pass (7,952 MB as the router printed it)
+     - 8.8 GB in the second pass (9,040 MB as the router printed it)
 
 Pin access works out the access points of each distinct cell placement (217 here) and then, for every group of abutted cells in a row, one pattern that the whole group can use at once. ASAP7 cells are reached only through V1 onto M2, which also carries the followpin rails, so in a row of abutted cells every choice constrains its neighbours, and those groups took nearly all of the 29 minutes of CPU time. With one free site on each side of every cell almost every cell is its own group, and pin access takes half a minute. The padding adds no area (the utilization stays at 44.7%), because the die is sized from the cell area alone.
 
@@ -353,27 +365,38 @@ Spreading the pins did not change the routing of the core. With the pins on four
    :header-rows: 1
 
    * - Layer
-     - Violations after the first pass
-     - Most frequent kinds
+     - After the first pass, 40% and 0.60
+     - After the first pass, 35% and 0.52
+     - Most frequent kinds at 40% and 0.60
    * - M1
      - 246
+     - 256
      - metal spacing
    * - M2
      - 5,318
-     - end-of-line keep-out (3,189), rechecks (1,126), end-of-line spacing (560), shorts (333)
+     - 5,002
+     - end-of-line keep-out (3,189, then 3,087), rechecks (1,126, then 882), end-of-line spacing (560, then 534), shorts (333, then 363)
    * - M3 and the vias V2 and V3
      - 1,011
+     - 765
      - rechecks (475), metal spacing (275), end-of-line keep-out (139)
-   * - M4, M5 and M6 and the vias V4 and V5
+   * - M4 to M7 and the vias V4 to V6
      - 183
+     - 147
      - rechecks (77), end-of-line keep-out (55), shorts (23)
 
-Nine in ten violations are on M1 and M2, where the cells are reached and which carry the followpin rails, and fewer than one in thirty are on the layers that hold the pins. The router is held up by the density of the cell rows, not by the die edge, so a larger die or a wider pin spacing is unlikely to make it converge faster on this block. What might is more room between the cells than the one free site on each side, for example a lower ``PLACE_DENSITY``, which was not tried.
+Nine in ten violations are on M1 and M2, where the cells are reached and which carry the followpin rails, and fewer than one in thirty are on the layers that hold the pins. The router is not held up by the die edge, so a larger die or a wider pin spacing is unlikely to make it converge faster on this block.
+
+Nor is it held up by the spacing of the cells. At 35% utilization and a density of 0.52 every cell has about a seventh more room, and the first pass still left 6,170 violations, 9% fewer. The end-of-line keep-out violations on M2 fell by only 3%, and they did not change when the cells were padded apart either. They therefore most likely come from the pin access inside single cells, where neighbouring M1 pins of one cell are reached through short M2 stubs, and not from crowding between cells. The router's report of the violation positions is written only at the end of the run, so this was not checked. No floorplan setting tried here removes them, but the later passes of the router do. The fourth run went from 6,170 violations to 767 in its second pass and to none in its fifth, 98 minutes after detailed routing began. The earlier runs, with 890 and 943 violations after their second pass, were on the same course when they were ended.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The one layout of the current RTL that finished is the FP32 adder cell ``sk_fp32_add``, the building block of every adder tree. ``make layout LAYOUT_DESIGN=sk_fp32_add NUM_CORES=2`` ran on e999d31 on 2026-12-21 to the finish target in 637 s, on a machine loaded to about 15 on 8 cores. Its 100 pins need less die side than its cells, so the die was sized from the cells at 40% utilization (26.7 um side). ``syn/layout_report.py`` printed these figures and found every check met:
+``sk_regs`` is laid out to the end on the current RTL. ``make layout LAYOUT_BUILD=build/layout NUM_CORES=3`` ran on e4767b6 (the RTL of f9fb424, with ``sk_regs`` at 35% utilization and a density of 0.52, see Layout) on 2026-12-21 from 12:58 to 15:02 UTC, on a machine at a load of 9 to 19 on 8 cores. Its 2,534 pins need 77 um of die side, so the die was sized from the cells to 98.1 um square. Synthesis, floorplan, placement, clock tree and global routing took 20.1 minutes. Hold repair added 1,413 buffers, and global routing used 19.5% of the routing resources with no overflow. Detailed routing took 98 minutes in five passes, which left 6,170, 767, 369, 6 and no violations. ``syn/layout_report.py`` found every check met, and its figures are in the first column of the second table below.
+
+The finish report of this run also lists nine max-slew violations, at most 9.7 ps over the 320 ps limit. They are on the inputs of one net with 36 loads, driven by a BUFx5 that placement inserted. ``syn/layout_report.py`` does not check slew, so they do not fail the run, and the slack in its column already includes the delay of these slow edges.
+
+The FP32 adder cell ``sk_fp32_add``, the building block of every adder tree, also has a finished layout. ``make layout LAYOUT_DESIGN=sk_fp32_add NUM_CORES=2`` ran on e999d31 on 2026-12-21 to the finish target in 637 s, on a machine loaded to about 15 on 8 cores. Its 100 pins need less die side than its cells, so the die was sized from the cells at 40% utilization (26.7 um side). ``syn/layout_report.py`` printed these figures and found every check met:
 
 .. list-table::
    :header-rows: 1
@@ -403,53 +426,61 @@ The one layout of the current RTL that finished is the FP32 adder cell ``sk_fp32
    * - unrouted nets
      - none
 
-No unit laid out to the end. The runs of ``sk_regs`` below stopped in detailed routing.
+The other ``sk_regs`` runs in the table below stopped in detailed routing.
 
-``make layout LAYOUT_BUILD=build/layout`` with ``NUM_CORES=3`` ran ``sk_regs`` on 0c3c320 (the RTL of main at 2bc752f with the die rule of Die size and pins) on 2026-12-21, first with ``LAYOUT_TARGET=grt`` and then again to the finish target, which went on from the global route. The flow sized the die from the cells to 91.9 um square and placed the 2,534 pins on M4 to M7, at least four tracks apart. Synthesis, floorplan, placement, clock tree and global routing took 21.6 minutes. Hold repair in the clock tree step added 1,269 buffers, and global routing used 21.1% of the routing resources with no overflow. A first detailed routing from 09:58 UTC was ended after six minutes at 4.3 GB, when the top-level run on the same machine took 15 GB. The second started at 10:19 UTC on a machine at a load of about 17 on 8 cores. Its first pass took 44.1 minutes and left 6,758 violations, and the second pass was ended at 11:11 UTC, three minutes in, because a second top-level timing run had started on the machine while the router held 7.8 GB. The layout therefore has no DRC count and is not signed off. The slack, area, utilization and power in its column were printed by ``syn/layout_report.py --stage grt`` after global routing.
+The second column is the run before this one. ``make layout LAYOUT_BUILD=build/layout`` with ``NUM_CORES=3`` ran ``sk_regs`` on 0c3c320 (the RTL of main at 2bc752f with the die rule of Die size and pins) on 2026-12-21, first with ``LAYOUT_TARGET=grt`` and then again to the finish target, which went on from the global route. The flow sized the die from the cells to 91.9 um square and placed the 2,534 pins on M4 to M7, at least four tracks apart. Synthesis, floorplan, placement, clock tree and global routing took 21.6 minutes. Hold repair in the clock tree step added 1,269 buffers, and global routing used 21.1% of the routing resources with no overflow. A first detailed routing from 09:58 UTC was ended after six minutes at 4.3 GB, when the top-level run on the same machine took 15 GB. The second started at 10:19 UTC on a machine at a load of about 17 on 8 cores. Its first pass took 44.1 minutes and left 6,758 violations, and the second pass was ended at 11:11 UTC, three minutes in, because a second top-level timing run had started on the machine while the router held 7.8 GB. The layout therefore has no DRC count and is not signed off. The slack, area, utilization and power in its column were printed by ``syn/layout_report.py --stage grt`` after global routing.
 
-The second column is the run before the die rule. ``make layout LAYOUT_DESIGN=sk_regs NUM_CORES=3`` ran on 5164d9c (the RTL and scripts of 93fceef with the cell padding of 8bb956b) on 2026-12-21 from the flow's own synthesis, with ``sk_regs`` at its default parameters. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 19.4 minutes and global routing 6.6 minutes. Detailed routing started at 04:52 UTC, and its three threads got about one core between them while the shared machine ran at a load of 15 to 25 on 8 cores. The first pass took 72.7 minutes and left 6,921 violations. The second took 29.9 minutes, when the machine had emptied, and left 943. The run was ended at 06:35 UTC at the start of the third pass, because the working day had run out, so it has no DRC count.
+The third column is the run before the die rule. ``make layout LAYOUT_DESIGN=sk_regs NUM_CORES=3`` ran on 5164d9c (the RTL and scripts of 93fceef with the cell padding of 8bb956b) on 2026-12-21 from the flow's own synthesis, with ``sk_regs`` at its default parameters. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 19.4 minutes and global routing 6.6 minutes. Detailed routing started at 04:52 UTC, and its three threads got about one core between them while the shared machine ran at a load of 15 to 25 on 8 cores. The first pass took 72.7 minutes and left 6,921 violations. The second took 29.9 minutes, when the machine had emptied, and left 943. The run was ended at 06:35 UTC at the start of the third pass, because the working day had run out, so it has no DRC count.
 
-The other columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with ``NUM_CORES=2`` on d96477c, from the synthesis netlist through ``LAYOUT_NETLIST``, ended by the out-of-memory killer) and the one earlier layout that finished, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on the RTL of 8ecc076, before the arithmetic cells were reworked. The ``sk_fp32_add`` run checked the flow and the report script. Its detailed routing took 2 hours 15 minutes at about a fifth of a core with a peak of 3.5 GB, and went from 600 violations to none. The slack, area, utilization and power of these two ``sk_regs`` columns were printed by ``syn/layout_report.py --stage grt`` after global routing, and run time and peak memory cover every step that ran. Only the ``sk_fp32_add`` column is signed off.
+The last two columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with ``NUM_CORES=2`` on d96477c, from the synthesis netlist through ``LAYOUT_NETLIST``, ended by the out-of-memory killer) and the one earlier layout that finished, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on the RTL of 8ecc076, before the arithmetic cells were reworked. The ``sk_fp32_add`` run checked the flow and the report script. Its detailed routing took 2 hours 15 minutes at about a fifth of a core with a peak of 3.5 GB, and went from 600 violations to none. The slack, area, utilization and power of these two ``sk_regs`` columns were printed by ``syn/layout_report.py --stage grt`` after global routing, and run time and peak memory cover every step that ran. Of the older columns, only the ``sk_fp32_add`` one is signed off.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - ``sk_regs``, e4767b6, 2026-12-21
      - ``sk_regs``, 0c3c320, 2026-12-21
      - ``sk_regs``, 5164d9c, 2026-12-21
      - ``sk_regs``, d96477c, 2026-12-21
      - ``sk_fp32_add``, 8ecc076, 2026-12-20
    * - stage reached
+     - final report
      - start of the second pass of detailed routing
      - start of the third pass of detailed routing
      - third pass of detailed routing
      - final report
    * - WC setup slack
+     - 1003.7 ps
      - 1128.2 ps
      - 1065.8 ps
      - 1064.2 ps
      - 593.1 ps
    * - WC hold slack
+     - 100.4 ps
      - 101.3 ps
      - 90.3 ps
      - 86.8 ps
      - 6.5 ps
    * - BC setup slack
+     - 1661.6 ps
      - 1691.9 ps
      - 1703.8 ps
      - 1676.6 ps
      - 1475.0 ps
    * - BC hold slack
+     - 41.0 ps
      - 25.6 ps
      - 27.1 ps
      - 23.4 ps
      - 9.8 ps
    * - instance area
+     - 3609.1 um2
      - 3591.7 um2
      - 3596.0 um2
      - 3597.0 um2
      - 260.2 um2
    * - utilization
+     - 39.2%
      - 44.6%
      - 44.7%
      - 44.7%
@@ -459,22 +490,27 @@ The other columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with 
      - 0
      - 0
      - 0
+     - 0
    * - total power
+     - 4.98 mW
      - 5.16 mW
      - 5.10 mW
      - 5.12 mW
      - 0.44 mW
    * - router DRC
+     - 0
      - none, 6,758 violations after the first pass
      - none, 943 violations after the second pass
      - none, 850 violations when it was ended
      - 0
    * - flow run time
+     - 122.1 min (165.8 min of CPU)
      - 21.6 min to global routing and 52 min of detailed routing until it was ended
      - 139.5 min until it was ended
      - 158.1 min
      - not recorded
    * - peak memory
+     - 8.83 GB in detailed routing
      - 7.9 GB in the first pass of detailed routing
      - 8.4 GB, as the router printed it
      - 8.1 GB
@@ -483,7 +519,7 @@ The other columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with 
 What was not laid out
 ~~~~~~~~~~~~~~~~~~~~~
 
-``sk_regs`` did not finish either (see Layout results), and because it is the smallest unit, no unit has a finished layout. No other unit and no build of ``sk_top`` was laid out. The estimates below scale the detailed routing of ``sk_regs`` by the cell count, at least 60 minutes of CPU time per pass for every 23,000 cells and at least three passes, and assume the one core that three threads got on the shared machine (a load of 10 to 25 on 8 cores). The hours are hours of CPU time, which on that machine were also hours of wall-clock time. They are estimates, not runs.
+``sk_regs`` is the only unit with a finished layout (see Layout results). No other unit and no build of ``sk_top`` was laid out. The estimates below scale the detailed routing of ``sk_regs`` by the cell count, at least 60 minutes of CPU time per pass for every 23,000 cells and at least three passes, and assume the one core that three threads got on the shared machine (a load of 10 to 25 on 8 cores). The hours are hours of CPU time, which on that machine were also hours of wall-clock time. They are estimates, not runs.
 
 .. list-table::
    :header-rows: 1
@@ -535,13 +571,13 @@ What was not laid out
    * - ``sk_bt_walker``
      - 66,251
      - 8
-     - More than 8.5 hours. Not started, because ``sk_regs`` had not finished.
+     - More than 8.5 hours. Not started.
    * - ``sk_queue_mgr``
      - 45,684
      - none
-     - More than 6 hours. Not started, because ``sk_regs`` had not finished.
+     - More than 6 hours. Not started.
 
-The detailed router of ``sk_regs`` already held 6 to 8.4 GB. How its memory grows with the block is not known from these runs, so a larger unit may also not fit beside other work on a 24 GB machine.
+The detailed router of ``sk_regs`` held 6 to 8.8 GB. How its memory grows with the block is not known from these runs, so a larger unit may also not fit beside other work on a 24 GB machine.
 
 Results
 -------
