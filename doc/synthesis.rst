@@ -297,16 +297,16 @@ Before this rule the pins went on M4 and M5 at the platform's minimum spacing. `
 Routing time and memory
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The first layout of ``sk_regs`` (RTL and settings of d96477c, two threads, cells abutted) spent most of its time in pin access and in the passes of the detailed router. The second run has the same RTL and flow settings apart from the cell padding, and differs also in its thread count and in starting from the flow's own synthesis. The fourth run is ``make layout`` on e4767b6, whose RTL is that of f9fb424 and whose ``sk_regs`` sources are unchanged since 0c3c320, at the lower utilization and density of Layout. It ran while the machine was at a load of 9 to 19 on 8 cores, and its router averaged 1.4 cores for its three threads. Memory is given in GB of 1024 MB, as the tools print it.
+The first layout of ``sk_regs`` (RTL and settings of d96477c, two threads, cells abutted) spent most of its time in pin access and in the passes of the detailed router. The second run has the same RTL and flow settings apart from the cell padding, and differs also in its thread count and in starting from the flow's own synthesis. The fourth run is ``make layout`` on bdd85a0, whose RTL is that of f9fb424 and whose ``sk_regs`` sources are unchanged since 0c3c320, at the lower utilization and density of Layout. It ran while the machine was at a load of 9 to 19 on 8 cores, and its router averaged 1.4 cores for its three threads. Memory is given in GB of 1024 MB, as the tools print it.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Cells abutted, d96477c, 2 threads
-     - One free site per side, 5164d9c, 3 threads
+     - One free site per side, RTL of 93fceef, 3 threads
      - Pins on four layers, 0c3c320, 3 threads
-     - 35% and 0.52, e4767b6, 3 threads
+     - 35% and 0.52, bdd85a0, 3 threads
    * - floorplan to clock tree
      - 14.5 min (13.1 min of CPU)
      - 19.4 min (12.2 min of CPU)
@@ -392,7 +392,7 @@ Nor is it held up by the spacing of the cells. At 35% utilization and a density 
 Layout results
 ~~~~~~~~~~~~~~
 
-``sk_regs`` is laid out to the end on the current RTL. ``make layout LAYOUT_BUILD=build/layout NUM_CORES=3`` ran on e4767b6 (the RTL of f9fb424, with ``sk_regs`` at 35% utilization and a density of 0.52, see Layout) on 2026-12-21 from 12:58 to 15:02 UTC, on a machine at a load of 9 to 19 on 8 cores. Its 2,534 pins need 77 um of die side, so the die was sized from the cells to 98.1 um square. Synthesis, floorplan, placement, clock tree and global routing took 20.1 minutes. Hold repair added 1,413 buffers, and global routing used 19.5% of the routing resources with no overflow. Detailed routing took 98 minutes in five passes, which left 6,170, 767, 369, 6 and no violations. ``syn/layout_report.py`` found every check met, and its figures are in the first column of the second table below.
+``sk_regs`` is laid out to the end on the current RTL. ``make layout LAYOUT_BUILD=build/layout NUM_CORES=3`` ran on bdd85a0 (the RTL of f9fb424, with ``sk_regs`` at 35% utilization and a density of 0.52, see Layout) on 2026-12-21 from 12:58 to 15:02 UTC, on a machine at a load of 9 to 19 on 8 cores. Its 2,534 pins need 77 um of die side, so the die was sized from the cells to 98.1 um square. Synthesis, floorplan, placement, clock tree and global routing took 20.1 minutes. Hold repair added 1,413 buffers, and global routing used 19.5% of the routing resources with no overflow. Detailed routing took 98 minutes in five passes, which left 6,170, 767, 369, 6 and no violations. ``syn/layout_report.py`` found every check met, and its figures are in the first column of the second table below.
 
 The finish report of this run also lists nine max-slew violations, at most 9.7 ps over the 320 ps limit. They are on the inputs of one net with 36 loads, driven by a BUFx5 that placement inserted. ``syn/layout_report.py`` does not check slew, so they do not fail the run, and the slack in its column already includes the delay of these slow edges.
 
@@ -430,7 +430,7 @@ The other ``sk_regs`` runs in the table below stopped in detailed routing.
 
 The second column is the run before this one. ``make layout LAYOUT_BUILD=build/layout`` with ``NUM_CORES=3`` ran ``sk_regs`` on 0c3c320 (the RTL of main at 2bc752f with the die rule of Die size and pins) on 2026-12-21, first with ``LAYOUT_TARGET=grt`` and then again to the finish target, which went on from the global route. The flow sized the die from the cells to 91.9 um square and placed the 2,534 pins on M4 to M7, at least four tracks apart. Synthesis, floorplan, placement, clock tree and global routing took 21.6 minutes. Hold repair in the clock tree step added 1,269 buffers, and global routing used 21.1% of the routing resources with no overflow. A first detailed routing from 09:58 UTC was ended after six minutes at 4.3 GB, when the top-level run on the same machine took 15 GB. The second started at 10:19 UTC on a machine at a load of about 17 on 8 cores. Its first pass took 44.1 minutes and left 6,758 violations, and the second pass was ended at 11:11 UTC, three minutes in, because a second top-level timing run had started on the machine while the router held 7.8 GB. The layout therefore has no DRC count and is not signed off. The slack, area, utilization and power in its column were printed by ``syn/layout_report.py --stage grt`` after global routing.
 
-The third column is the run before the die rule. ``make layout LAYOUT_DESIGN=sk_regs NUM_CORES=3`` ran on 5164d9c (the RTL and scripts of 93fceef with the cell padding of 8bb956b) on 2026-12-21 from the flow's own synthesis, with ``sk_regs`` at its default parameters. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 19.4 minutes and global routing 6.6 minutes. Detailed routing started at 04:52 UTC, and its three threads got about one core between them while the shared machine ran at a load of 15 to 25 on 8 cores. The first pass took 72.7 minutes and left 6,921 violations. The second took 29.9 minutes, when the machine had emptied, and left 943. The run was ended at 06:35 UTC at the start of the third pass, because the working day had run out, so it has no DRC count.
+The third column is the run before the die rule. ``make layout LAYOUT_DESIGN=sk_regs NUM_CORES=3`` ran on a commit that is not in the history of main (the RTL and scripts of 93fceef with the cell padding of 8bb956b) on 2026-12-21 from the flow's own synthesis, with ``sk_regs`` at its default parameters. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 19.4 minutes and global routing 6.6 minutes. Detailed routing started at 04:52 UTC, and its three threads got about one core between them while the shared machine ran at a load of 15 to 25 on 8 cores. The first pass took 72.7 minutes and left 6,921 violations. The second took 29.9 minutes, when the machine had emptied, and left 943. The run was ended at 06:35 UTC at the start of the third pass, because the working day had run out, so it has no DRC count.
 
 The last two columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with ``NUM_CORES=2`` on d96477c, from the synthesis netlist through ``LAYOUT_NETLIST``, ended by the out-of-memory killer) and the one earlier layout that finished, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on the RTL of 8ecc076, before the arithmetic cells were reworked. The ``sk_fp32_add`` run checked the flow and the report script. Its detailed routing took 2 hours 15 minutes at about a fifth of a core with a peak of 3.5 GB, and went from 600 violations to none. The slack, area, utilization and power of these two ``sk_regs`` columns were printed by ``syn/layout_report.py --stage grt`` after global routing, and run time and peak memory cover every step that ran. Of the older columns, only the ``sk_fp32_add`` one is signed off.
 
@@ -438,9 +438,9 @@ The last two columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` wi
    :header-rows: 1
 
    * - Figure
-     - ``sk_regs``, e4767b6, 2026-12-21
+     - ``sk_regs``, bdd85a0, 2026-12-21
      - ``sk_regs``, 0c3c320, 2026-12-21
-     - ``sk_regs``, 5164d9c, 2026-12-21
+     - ``sk_regs``, RTL of 93fceef, 2026-12-21
      - ``sk_regs``, d96477c, 2026-12-21
      - ``sk_fp32_add``, 8ecc076, 2026-12-20
    * - stage reached
