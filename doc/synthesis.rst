@@ -183,7 +183,7 @@ It meets setup at WC with 950.4 ps of slack. The worst path runs from the P dela
 
 Three runs of the default build have been made. The first, on the RTL of 93fceef, missed setup by 5,219.6 ps through the one gate that formed the value-array multipliers' valid, which 1e770cf replaced with a register per row and dimension. The second, on e70505e, missed setup by 330.1 ps (TNS -144,714 ps). Every failing path ran from ``copy_ctx`` of the append engine through the valid and scale of the FP8 quantizer, which one gate in ``sk_append_copy_fill`` drove into all 32 lane cells (192 pins, 2,927 ps of slew). The lanes are kept modules in the top-level netlist, and ABC places no buffer on a net that leaves a module, so the unit run of ``sk_append_copy``, which is flat, had not shown the path. 13a77ea registers the quantizer inputs once per lane and adds a cycle to the quantizer. ``SYNTH_HIERARCHICAL=1 syn/run.sh sk_append_copy`` on 727dd84 then met setup with 1,086.7 ps, and the third run, on 727dd84, met it for the whole top.
 
-The smallest build (``SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'``) is a quicker check. With the modules of equal instances merged (see Flow set-up), the smallest build took 2,296 s in Yosys and about 6 minutes in OpenSTA, which peaked at about 7.7 GB. That run was made on the RTL of 93fceef at the former period of 2780 ps and was not repeated, so its row is not in the Results table. It met setup at WC with 488.7 ps of slack, on a path inside the append engine's FP8 quantizer, and misses hold at BC by 1.3 ps on a path into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
+The smallest build (``SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'``) is a quicker check, and its netlist is the one that ``make gls`` simulates. On f9fb424 it took 2,624 s in the flow's synthesis step and 3,042 s in all, with Yosys at 1.6 GB and OpenSTA at 7.75 GB at their peaks. It has 1,754,667 cells and 130 macros, meets setup at WC with 902.2 ps of slack, and misses hold at BC by 1.3 ps on a path into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
 
 Before the merging, the same smallest build ran 3 hours 35 minutes in Yosys on the RTL of d96477c and then failed the flow's final ``check -assert`` on the two drivers of ``dispatch.job_kill`` (see Failing checks). ``make elab`` now reads both builds with the hierarchy kept, so such a fault is found in about a minute.
 
@@ -582,9 +582,9 @@ The detailed router of ``sk_regs`` held 6 to 8.8 GB. How its memory grows with t
 Results
 -------
 
-The first table gives the synthesis runs of this release candidate at the default parameters, as printed by ``python3 syn/summary.py rst --paths`` from the runs' ``summary.json`` files, all at the 2777 ps period. Cells are leaf cells including macros, area is the standard-cell and macro area reported by Yosys, and flops count every flip-flop and latch cell. Macros are given as count and shape (``8x64x64`` is eight 64 x 64 macros). WNS is the worst setup slack at WC and hold the worst hold slack at BC, both in picoseconds. Paths that start at ``rst_n`` are not counted, see Constraints. Each row names the commit and the date of its run. The second table gives the three worst setup paths of every run with their logic depth, the number of cells between the start and the end point.
+The first table gives the synthesis runs of release 1.0 at the default parameters, as printed by ``python3 syn/summary.py rst --paths`` from the runs' ``summary.json`` files, all at the 2777 ps period. Cells are leaf cells including macros, area is the standard-cell and macro area reported by Yosys, and flops count every flip-flop and latch cell. Macros are given as count and shape (``8x64x64`` is eight 64 x 64 macros). WNS is the worst setup slack at WC and hold the worst hold slack at BC, both in picoseconds. Paths that start at ``rst_n`` are not counted, see Constraints. Each row names the commit and the date of its run. The second table gives the three worst setup paths of every run with their logic depth, the number of cells between the start and the end point.
 
-``make synth-units`` ran on e70505e and ``make synth`` on e70505e and on 727dd84, on 2026-12-21. The RTL of e70505e differs from that of 727dd84 only in the fetch unit and the FP8 quantizer of the append engine, so ``sk_kv_fetch`` and ``sk_append_copy`` were run again on 727dd84 (``make synth-units SYNTH_UNITS="sk_kv_fetch sk_append_copy"``), and their rows are of that commit. The RTL of 727dd84 is the RTL of main after it, apart from the bound checkers, which synthesis does not read.
+``make synth-units`` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC (7,949 s, two jobs, on a machine shared with the other release checks). ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'`` ran on f9fb424 on the same day, in 3,042 s with OpenSTA at 7.75 GB. ``make synth`` of the default build ran on 727dd84 (2026-12-21) and was not repeated, because its 15 GB in OpenSTA did not fit beside the other checks. The 120 source files and the 4 flow files that it read, with the fingerprints that ``syn/run.sh`` keeps in ``sources.sha256``, are byte-identical at f9fb424, so its row is the synthesis of the released RTL. Every figure of the unit rows equals that of the earlier runs of the same RTL on e70505e and 727dd84.
 
 .. list-table::
    :header-rows: 1
@@ -599,7 +599,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - WNS WC ps
      - Hold BC ps
    * - ``sk_fp32_add``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 2195
      - 243.5
@@ -608,7 +608,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 894.0
      - 26.9
    * - ``sk_fp32_mul``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 4539
      - 538.8
@@ -617,7 +617,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1018.6
      - 26.9
    * - ``sk_fp32_max``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 696
      - 81.6
@@ -626,7 +626,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1588.6
      - 26.9
    * - ``sk_bf16_mul``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 824
      - 96.2
@@ -635,7 +635,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1299.2
      - 26.9
    * - ``sk_bf16_round``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 102
      - 15.5
@@ -644,7 +644,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1933.0
      - 26.9
    * - ``sk_exp2``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 5956
      - 723.8
@@ -653,7 +653,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1012.2
      - 26.9
    * - ``sk_log2``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 6094
      - 741.8
@@ -662,7 +662,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 949.9
      - 25.0
    * - ``sk_recip``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 6793
      - 843.9
@@ -671,7 +671,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1559.1
      - 26.9
    * - ``sk_fp8_to_bf16``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 34
      - 3.1
@@ -680,7 +680,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1423.3
      - 18.9
    * - ``sk_fp8_quant``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 2073
      - 235.2
@@ -689,7 +689,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1156.6
      - 26.9
    * - ``sk_fp32_add_tree``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 31436
      - 3493.3
@@ -698,7 +698,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 653.7
      - 26.9
    * - ``sk_regs``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 22750
      - 3230.7
@@ -707,7 +707,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1663.3
      - 26.9
    * - ``sk_queue_mgr``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 46347
      - 6227.0
@@ -716,7 +716,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1086.6
      - 13.7
    * - ``sk_finalize``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 203567
      - 29067.0
@@ -725,7 +725,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 510.8
      - 19.5
    * - ``sk_bt_walker``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 66087
      - 10320.8
@@ -734,7 +734,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1065.1
      - 7.5
    * - ``sk_softmax``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 136171
      - 21790.1
@@ -743,7 +743,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 679.8
      - 7.3
    * - ``sk_comp_decoder``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 165855
      - 19050.5
@@ -752,7 +752,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1319.3
      - 26.9
    * - ``sk_page_decoder``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 212293
      - 25415.5
@@ -761,7 +761,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1192.4
      - 13.7
    * - ``sk_append_copy``
-     - 727dd84
+     - f9fb424
      - 2026-12-21
      - 302279
      - 53708.0
@@ -770,7 +770,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 545.1
      - -22.3
    * - ``sk_qo_store``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 107216
      - 79196.8
@@ -779,7 +779,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1606.9
      - -4.9
    * - ``sk_kv_fetch``
-     - 727dd84
+     - f9fb424
      - 2026-12-21
      - 115014
      - 42714.6
@@ -788,7 +788,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1108.1
      - -1.4
    * - ``sk_score_array``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 868620
      - 106668.0
@@ -797,7 +797,7 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 1076.7
      - -16.6
    * - ``sk_value_array``
-     - e70505e
+     - f9fb424
      - 2026-12-21
      - 1062691
      - 132717.7
@@ -805,14 +805,14 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 32x128x64
      - 870.6
      - -12.9
-   * - ``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256``
-     - e70505e
+   * - ``sk_top_LANES64_MAX_HEAD_DIM64_MAX_BURSTS1_BTC_ENTRIES16``
+     - f9fb424
      - 2026-12-21
-     - 3522827
-     - 553858.5
-     - 262561
-     - 32x128x64 32x256x256 98x128x64 16x64x64
-     - -330.1
+     - 1754667
+     - 280427.5
+     - 202326
+     - 48x128x64 16x64x256 50x128x64 16x64x64
+     - 902.2
      - -1.3
    * - ``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256``
      - 727dd84
@@ -1177,21 +1177,21 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - 9
      - ``v_tag[4]``
      - ``u_value_array/u_vbuf/g_bank[10].u_bank.g_macros.g_bank[0].g_slice[0].u_macro/g_128x64.u_macro/wdata_in[31]``
-   * - ``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256``
-     - -330.1
-     - 30
-     - ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q``
-     - ``u_append_copy.u_rows/u_fill/u_quant/g_lane[0].u_quant/s1_product[27]$_DFFE_PP_/D``
+   * - ``sk_top_LANES64_MAX_HEAD_DIM64_MAX_BURSTS1_BTC_ENTRIES16``
+     - 902.2
+     - 35
+     - ``u_decoder_k/u_comp_decoder/route_step[0]$_SDFFE_PN0P_/Q``
+     - ``u_decoder_k/u_comp_decoder/u_word_fifo/count[3]$_SDFF_PN0_/D``
    * -
-     - -330.1
-     - 30
-     - ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q``
-     - ``u_append_copy.u_rows/u_fill/u_quant/g_lane[10].u_quant/s1_product[27]$_DFFE_PP_/D``
+     - 902.2
+     - 35
+     - ``u_decoder_v/u_comp_decoder/route_step[0]$_SDFFE_PN0P_/Q``
+     - ``u_decoder_v/u_comp_decoder/u_word_fifo/count[3]$_SDFF_PN0_/D``
    * -
-     - -330.1
-     - 30
-     - ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q``
-     - ``u_append_copy.u_rows/u_fill/u_quant/g_lane[11].u_quant/s1_product[27]$_DFFE_PP_/D``
+     - 904.6
+     - 35
+     - ``u_decoder_k/u_comp_decoder/route_step[0]$_SDFFE_PN0P_/Q``
+     - ``u_decoder_k/u_comp_decoder/u_word_fifo/in_ready$_SDFF_PN0_/D``
    * - ``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256``
      - 950.4
      - 37
@@ -1208,44 +1208,40 @@ The first table gives the synthesis runs of this release candidate at the defaul
      - ``u_softmax/u_exp/u_p_delay/g_pipe.data_pipe[0][684]$_DFFE_PP_/Q``
      - ``u_softmax/u_row/u_tree.gen_level[0].gen_node[1].u_add/s1_magnitude[22]$_DFFE_PP_/D``
 
-``sk_append_copy`` at 727dd84:
+``sk_append_copy`` at f9fb424:
 
 * hold -22.3 ps at BC
 
-``sk_qo_store`` at e70505e:
+``sk_qo_store`` at f9fb424:
 
 * hold -4.9 ps at BC
 
-``sk_kv_fetch`` at 727dd84:
+``sk_kv_fetch`` at f9fb424:
 
 * hold -1.4 ps at BC
 
-``sk_score_array`` at e70505e:
+``sk_score_array`` at f9fb424:
 
 * hold -16.6 ps at BC
 
-``sk_value_array`` at e70505e:
+``sk_value_array`` at f9fb424:
 
 * hold -12.9 ps at BC
 
-``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256`` at e70505e:
+``sk_top_LANES64_MAX_HEAD_DIM64_MAX_BURSTS1_BTC_ENTRIES16`` at f9fb424:
 
-* -330.1 ps, 30 levels, ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q`` to ``u_append_copy.u_rows/u_fill/u_quant/g_lane[0].u_quant/s1_product[27]$_DFFE_PP_/D``
-* -330.1 ps, 30 levels, ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q`` to ``u_append_copy.u_rows/u_fill/u_quant/g_lane[10].u_quant/s1_product[27]$_DFFE_PP_/D``
-* -330.1 ps, 30 levels, ``u_append_copy.u_rows/copy_ctx$_DFFE_PP_/Q`` to ``u_append_copy.u_rows/u_fill/u_quant/g_lane[11].u_quant/s1_product[27]$_DFFE_PP_/D``
 * hold -1.3 ps at BC
 
 ``sk_top_LANES512_MAX_HEAD_DIM256_MAX_BURSTS8_BTC_ENTRIES256`` at 727dd84:
 
 * hold -1.3 ps at BC
 
-
-The first ``sk_top`` row is of e70505e, before the FP8 quantizer fix, and the second is the release candidate (see Top-level size).
+The two ``sk_top`` rows are the smallest and the default build (see Top-level size).
 
 Failing paths
 -------------
 
-Every run in the Results table meets setup at WC, except the ``sk_top`` row of e70505e (see Top-level size). Six runs miss hold at BC before placement, all on paths into the write data of a macro with no cell in between:
+Every run in the Results table meets setup at WC. Seven runs miss hold at BC before placement, all on paths into the write data of a macro with no cell in between:
 
 .. list-table::
    :header-rows: 1
@@ -1254,25 +1250,28 @@ Every run in the Results table meets setup at WC, except the ``sk_top`` row of e
      - Commit
      - Hold BC ps
    * - ``sk_append_copy``
-     - 727dd84
+     - f9fb424
      - -22.3
    * - ``sk_score_array``
-     - e70505e
+     - f9fb424
      - -16.6
    * - ``sk_value_array``
-     - e70505e
+     - f9fb424
      - -12.9
    * - ``sk_qo_store``
-     - e70505e
+     - f9fb424
      - -4.9
    * - ``sk_kv_fetch``
-     - 727dd84
+     - f9fb424
      - -1.4
+   * - ``sk_top``, smallest build
+     - f9fb424
+     - -1.3
    * - ``sk_top``, default build
      - 727dd84
      - -1.3
 
-On earlier runs of the same RTL the start points were the unit inputs ``copy_rd_rsp_data``, ``k_data``, ``v_tag`` and ``q_rd_rsp_data`` and the flop ``u_kv_fetch.u_port0.r_error``, and the end points the ``wdata_in`` or ``wd_in`` pins of the macros in the copy read buffer, the K tile RAM, the V tile banks, the Q store and the fetch control buffer. The start and end points of the runs in this table were not read again.
+In the smallest ``sk_top`` the paths run from the ``r_error`` flops of ``u_kv_fetch.u_port0`` and ``u_port1`` into ``wdata_in`` of the fakeregfile behind ``u_kv_fetch.u_control``. On earlier runs of the same RTL the start points were the unit inputs ``copy_rd_rsp_data``, ``k_data``, ``v_tag`` and ``q_rd_rsp_data`` and the flop ``u_kv_fetch.u_port0.r_error``, and the end points the ``wdata_in`` or ``wd_in`` pins of the macros in the copy read buffer, the K tile RAM, the V tile banks, the Q store and the fetch control buffer. The start and end points of the runs in this table were not read again.
 
 The fakeram7 and fakeregfile models have a hold time of 50 ps. A flop that drives a macro pin directly arrives after about 49 ps at the fast corner with an ideal clock, and an input port after 28 to 45 ps with its 20 ps minimum input delay. Inside ``sk_top`` the unit inputs above are driven by registers of the neighbouring units, so the top keeps only the register-to-macro class. The layout flow's hold repair buffers such nets, so the RTL is left as it is.
 
@@ -1284,5 +1283,5 @@ The flow refuses every flop array over 4096 bits, because such arrays must go th
 Known issues
 ------------
 
-* Six runs miss hold at BC before placement by 1.3 to 22.3 ps on paths into macro write data, see Failing paths. Only a layout of these units can show that hold repair closes them.
-* No unit has been laid out to the end. Every run of ``sk_regs`` ended in detailed routing without a DRC count, so it is not signed off (see Layout results). With the pins spread over four layers the first pass still left 6,758 violations, nine in ten of them on M1 and M2 among the cells. Only the FP32 adder cell ``sk_fp32_add`` was laid out to the end. No other unit and no build of ``sk_top`` was laid out (see What was not laid out).
+* Seven runs miss hold at BC before placement by 1.3 to 22.3 ps on paths into macro write data, see Failing paths. None of these designs has been laid out, so it is not shown that hold repair closes them.
+* ``sk_regs`` is the only unit laid out to the end, besides the FP32 adder cell. Its finish report lists nine max-slew violations of at most 9.7 ps on one net, which ``syn/layout_report.py`` does not check. No other unit and no build of ``sk_top`` was laid out (see What was not laid out).
