@@ -30,26 +30,34 @@ Samarkand-PAE is a paged-attention engine for large-language-model inference, wr
 | `doc/design_review.rst` | design-review findings, fixes and covering tests |
 | `sw/sk_regs.h` | C register and structure definitions |
 
+## Release 1.0
+
+Release 1.0 is the RTL of f9fb424. The release checks below ran on f9fb424, except four that ran on other commits, each named in its row: the synthesis of the default `sk_top` (727dd84, whose RTL differs only in bound checkers that synthesis does not read), the layout of `sk_regs` (bdd85a0, which adds its floorplan setting), the gate-level simulation (f0babe7, which adds `make gls`) and `make formal` (in the local `.ci/run` on e7d2b89, with the proofs and RTL of f9fb424). The commits after f9fb424 add top-level cases (`test_append_cases.py`, `test_feature_cases.py`, `test_order_cases.py`), `make gls`, `make pnr`, the layout setting and documents, and change no RTL. The added cases passed on the RTL of f9fb424 when they were written, and again in `make test` of the local `.ci/run` on e7d2b89. Every feature of the specification is built. The release is signed off in layout for `sk_regs` alone: `sk_top` has been synthesized and timed but not placed and routed, and the per-row error target is missed (see Known issues).
+
 ## Features
 
-Every unit of the architecture is built and integrated in `sk_top`. Each feature below is exercised by the named top-level tests (`dv/tests`), on the default and the smallest build (`make test-small`), and by the random mix (`test_mix.py`).
+Each case below runs in `make test` on the default build, and `make test-small` runs the top-level cases on the smallest build, except where the row says otherwise. Every case that runs jobs compares each of them with the reference model and checks that it completes exactly once. The random mix (`test_mix.py`) exercises every feature together.
 
-| Feature | Top-level tests |
+| Feature | Top-level cases (`dv/tests`) |
 |---|---|
-| Four descriptor rings with doorbells, weighted round-robin dispatch and a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`) |
-| Pause, drain, abort and disable per ring, abort with bursts in flight | `test_queue_control.py` (`pause_and_drain_with_bursts_in_flight`, `abort_with_bursts_in_flight`) |
+| Four descriptor rings with doorbells, weighted round-robin dispatch, a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`), `test_order_cases.py` (`doorbell_steps_over_valid_descriptors`, `doorbell_steps_over_bad_descriptors`, `completion_ring_slow_head`), `test_registers.py` (`interrupts_and_errors`) |
+| Pause, drain and abort per ring, and the global CTRL.ENABLE | `test_queue_control.py` (`pause_ring`, `drain_ring`, `pause_and_drain_with_bursts_in_flight`, `abort_with_bursts_in_flight`, `abort_with_held_append`, `disable_lets_dispatched_jobs_finish`) |
+| An aborted job leaves every other job bit-identical | `test_queue_control.py` (`abort_with_bursts_in_flight`) |
 | Eight configuration slots with shadow registers, commit and the generation check at dispatch | `test_registers.py` (`commit_and_generation`), `test_queues.py` (`stale_slot_generation`) |
-| Bad-descriptor, bus-error and failure statuses, each job completed once | `test_queues.py` (`bad_descriptors`), `test_queue_control.py` (`failures_with_new_rows`), `test_stall_cases.py` (`failed_translation_then_empty_job`), `test_memory.py` |
-| Block-table cache (4-way, 256 entries by default, four walks in flight), invalidate-by-sequence and invalidate-all with the fence | `test_invalidation.py`, `test_migration.py`, `test_block_table_cache.py` |
-| Two AXI4 read masters with up to eight 64-beat KV bursts per port, reorder buffers, look-ahead across pages and jobs | `test_memory.py`, `test_targets.py` (`utilization_target`) |
-| BF16, FP8 E4M3 and losslessly compressed BF16 pages (32 Rice-coded lanes), 32 elements per cycle per port | `test_decode.py`, `test_formats.py` |
-| Decode and chunked prefill with causal, sliding-window and range masks, fully masked rows, empty and partial ranges | `test_decode.py`, `test_ranges.py`, `test_attention_smoke.py` |
-| Append of up to 16 new K/V rows per job, seen by the job and by every later job on the sequence | `test_append.py`, `test_ordering.py` |
-| Page copy and compress (with raw fallback) for copy-on-write and live migration | `test_copy.py`, `test_formats.py` (`compress_command`), `test_migration.py` |
-| Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | every attention test; `test_targets.py` (`accuracy_against_fp64`), `test_memory.py` (`write_stalls_on_every_client`, `copy_aw_stall`) |
-| Completion records with the cycles field, also for records that wait behind other writes | `test_mix_cases.py` (`record_cycles_behind_other_writes`), `test_mix.py` |
+| APB4 register bank: access rules, reset values, error registers, status bits and counters | `test_registers.py` (`reset_values_and_access`, `unmapped_and_unaligned`, `counters_after_run`, `status_bits`) |
+| Failure statuses: bad descriptor, stale slot, bus error, invalid translation, decode error, format mismatch, aborted | `test_queues.py` (`bad_descriptors`), `test_queue_control.py` (`failures_with_new_rows`), `test_formats.py` (`compressed_truncated`, `format_mismatch`), `test_stall_cases.py` (`failed_translation_then_empty_job`), `test_append_cases.py` (`table_line_error_for_append`) |
+| Block-table cache (4-way, 256 entries by default, four walks in flight), invalidate by sequence and invalidate all with the fence | `test_feature_cases.py` (`block_table_cache_ways_and_entries`), `test_block_table_cache.py` (`four_walks_in_flight`, `rewalk_of_invalid_entry`, `fill_cut_by_invalidation`), `test_invalidation.py` (seven cases), `test_append_cases.py` (`flip_during_row_writes`), `test_migration.py` (`migrate_under_running_jobs`) |
+| Two resident job contexts | `test_feature_cases.py` (`two_resident_contexts`) |
+| Two AXI4 read ports with up to eight 64-beat KV bursts per port, reorder buffers, look-ahead across pages and jobs | `test_feature_cases.py` (`outstanding_kv_bursts`, default build), `test_memory.py` (`interleaved_read_data`, `heavy_backpressure`), `test_targets.py` (`utilization_target`) |
+| BF16, FP8 E4M3 and losslessly compressed BF16 pages (32 Rice-coded lanes), 32 elements per cycle per port | `test_decode.py`, `test_formats.py` (`fp8_decode_and_prefill`, `fp8_appends`, `compressed_decode`), `test_feature_cases.py` (`page_decode_rate`, default build) |
+| Decode and chunked prefill with causal, sliding-window and range masks, fully masked rows, empty and partial ranges | `test_decode.py` (`decode_groups_dims_pages`, `decode_long_context`, `chunked_prefill`), `test_ranges.py` (four cases), `test_attention_smoke.py` (`decode_and_masked_rows`) |
+| Append of up to 16 new K/V rows per job, seen by the job and by every later job on the sequence | `test_append.py` (four cases), `test_ordering.py` (`copy_after_slow_append`, `hazard_with_held_append_data`), `test_append_cases.py` (three cases) |
+| Page copy and compress (with raw fallback) for copy-on-write and live migration | `test_copy.py` (three cases), `test_formats.py` (`compress_command`), `test_invalidation.py` (`copy_on_write_prefix`), `test_migration.py` (`migration_target`, `tail_page_migration`, `copy_after_appending_job`) |
+| Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | `test_targets.py` (`accuracy_against_fp64`), `test_memory.py` (`write_stalls_on_every_client`, `copy_aw_stall`) |
+| Completion records with the cycles field, also for records that wait behind other writes | `test_mix_cases.py` (`record_cycles_behind_other_writes`, default build), `test_mix.py` |
 | Reset in mid-traffic, reset released on a clock edge and access in the first cycle after reset | `test_memory.py` (`reset_in_mid_traffic`, `reset_release_on_clock_edge`, `doorbell_in_first_cycle_after_reset`), `test_registers.py` (`access_in_first_cycle_after_reset`) |
-| Build parameters LANES (64 to 512), MAX_HEAD_DIM, MAX_BURSTS and BTC_ENTRIES with bit-identical results | `test_sweep.py` (`make sweep`) |
+| Build parameters LANES (64 to 512), MAX_HEAD_DIM, MAX_BURSTS and BTC_ENTRIES with bit-identical results | `test_sweep.py` (`make sweep` only) |
+
 
 ## Build and test
 
@@ -75,20 +83,23 @@ bash .ci/run
 | `make model` | no | the Murphi models (needs Debian's `rumur`) |
 | `make synth-units`, `make synth` | no | synthesis and timing of each unit and cell, and of `sk_top` at the default build (`SYNTH_TOP_PARAMS` for another), on ASAP7 |
 | `make layout` | no | place and route with the stock flow and the report of its figures, with the die sized for the pins where they need more edge than the cells need area. `sk_regs` unless `LAYOUT_DESIGN` names another design |
+| `make gls` | no | gate-level checks of the synthesized smallest build in Icarus: every control output known from the first cycle after a reset from X, and `access_in_first_cycle_after_reset` on the netlist |
+| `make pnr` | no | the release sign-off: `make layout` for each design of `PNR_DESIGNS` (`sk_regs`), then `make synth` at the smallest build and `make gls` |
 
 The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16).
 
+
 ### Continuous integration
 
-On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutants one after another on three eighths of the cores and `make test` beside them on the rest. With fewer cores it runs those four first and then `make test`, each on every core. `make test` starts the work units with the longest recorded times first, and `make mutants` runs the rows whose recorded times add up to 720 s on every machine, with every cited equivalence proof. Two checks repeat in full outside CI: every top-level case on the smallest build (`make test-small`, of which CI keeps the 12 cases listed in `dv/tests/conftest.py`) and every mutant row (`make mutants MUTANT_BUDGET=`).
+On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutants one after another on three eighths of the cores and `make test` beside them on the rest. With fewer cores it runs those four first and then `make test`, each on every core. `make test` starts the work units with the longest recorded times first, and `make mutants` runs the rows whose recorded times add up to 720 s on every machine, with every cited equivalence proof. Coverage is not part of CI, because its instrumented builds and runs take over two hours on 8 cores (see Known issues). The checks that repeat in full outside CI are in the release checks table below.
 
-The local run of `.ci/run` on 737cd71 (2026-12-21, a fresh clone with an empty HOME, 8 cores shared with a top-level synthesis) passed `make lint` (894 s), `make elab` (961 s) and `make formal` (20 of 20 proofs, 93 s), and `make test` failed one of 266 items: the record-slot assertion added in 27eb464 fired in `reset_release_on_clock_edge`, because it was not held off on the sampled reset when the reset is released on a clock edge. a0bbca1 fixes the checker, and that case, `reset_in_mid_traffic`, `copy_aw_stall` and `write_stalls_on_every_client` then passed on both builds. The run was stopped during `make mutants`. The run after it, on a0bbca1 (2026-12-21, a fresh clone with an empty HOME, 8 cores shared at first with the last minutes of a top-level synthesis), passed in 2,047 s: `make lint` in 541 s, `make elab` in 804 s, `make formal` (20 of 20 proofs) in 104 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) on three cores, and `make test` (265 passed, 1 expected failure, 957 s of pytest after the builds) on five. The commits after a0bbca1 change only documents. That is 4 minutes over the 30-minute aim for 8 cores. No run on an idle machine was made. On 2 cores the CPU times recorded in earlier runs give an estimate of 90 to 100 minutes, which was not measured.
+The local run of `.ci/run` on e7d2b89 (2026-12-21, a fresh clone with an empty HOME, 8 cores shared at first with the unit synthesis and the layout of the release checks) passed in 1,893 s: `make lint` in 548 s, `make elab` in 749 s, `make formal` (20 of 20 proofs) in 96 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) in 493 s on three cores, and `make test` (279 passed, 1 expected failure, 917 s of pytest after the builds) on five. The commits after e7d2b89 change the layout script, the recorded item times of `dv/durations.txt` and documents. No run on an idle machine or on 2 cores was made.
 
 ## Measured results
 
 ### Targets
 
-`make test` printed these figures as `FIGURE:` lines in the local `.ci/run` on 737cd71 (2026-12-21, seed 1, default build, 180-cycle memory latency with reordering across IDs). `make targets` repeats them. The design RTL of 737cd71 is that of main, where only a bound checker changed after it.
+`make targets` on f9fb424 (2026-12-21, seed 1, default build, 180-cycle memory latency with reordering across IDs) printed these figures as `FIGURE:` lines. `make test` prints the same lines.
 
 | Measurement | Target | Measured |
 |---|---|---|
@@ -101,50 +112,73 @@ The local run of `.ci/run` on 737cd71 (2026-12-21, a fresh clone with an empty H
 | Per-row relative L2 error against FP64, worst row at D=64 / 128 / 256, Gaussian data | at most 2^-9 | 2^-8.77 / 2^-8.92 / 2^-9.01 (missed, see Known issues) |
 | The same, data with an outlier channel | at most 2^-9 | 2^-8.07 / 2^-8.09 / 2^-8.27 (missed) |
 | Rows above 2^-9, Gaussian / outlier channel, D=64 / 128 / 256 | reported | 5.76% / 1.27% / 0%, 18.85% / 15.72% / 13.18% |
+| Clock | 360 MHz on ASAP7 | met before placement at the default build, see Timing. Not met after layout, because `sk_top` has not been laid out |
 
-In every accuracy case the engine's worst rows are those of the FP64 result rounded to BF16 on the same inputs, and the engine's own distance to that rounded result is at most 2^-9.31.
+In every accuracy case the engine's worst rows are those of the FP64 result rounded to BF16 on the same inputs, and the engine's own distance to that rounded result is at most 2^-9.31. The 512 multiply-accumulates per cycle are those of the default build (LANES=512). `test_feature_cases.py` (`page_decode_rate`) measured 31.94 to 32.00 elements per cycle per port for BF16, FP8 and compressed pages.
 
 ### Timing
 
-`make synth-units` and `make synth` synthesize every unit and arithmetic cell at its default parameters and `sk_top` at the default build (LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8, BTC_ENTRIES=256), and time each netlist before placement: setup at the slow corner (WC) and hold at the fast corner (BC), at the 2,777 ps period of 360 MHz. `doc/synthesis.rst` gives every row with its area, flops and three worst paths.
+`make synth-units` and `make synth` synthesize every unit and arithmetic cell at its default parameters and `sk_top` at a build, and time each netlist before placement: setup at the slow corner (WC) and hold at the fast corner (BC), at the 2,777 ps period of 360 MHz. `doc/synthesis.rst` gives every row with its area, flops and three worst paths.
 
 | Design | Commit | Cells | Macros | Worst setup slack, WC | Worst hold slack, BC |
 |---|---|---|---|---|---|
-| arithmetic cells (11) | e70505e | 34 to 31,436 | none | 653.7 ps (`sk_fp32_add_tree`) or more | 18.9 ps or more |
-| `sk_regs` | e70505e | 22,750 | none | 1,663.3 ps | 26.9 ps |
-| `sk_queue_mgr` | e70505e | 46,347 | none | 1,086.6 ps | 13.7 ps |
-| `sk_bt_walker` | e70505e | 66,087 | 8 fakeregfile 64x64 | 1,065.1 ps | 7.5 ps |
-| `sk_kv_fetch` | 727dd84 | 115,014 | 8 fakeram7 256x256, 18 fakeregfile 128x64 | 1,108.1 ps | -1.4 ps |
-| `sk_comp_decoder` | e70505e | 165,855 | none | 1,319.3 ps | 26.9 ps |
-| `sk_page_decoder` | e70505e | 212,293 | none | 1,192.4 ps | 13.7 ps |
-| `sk_qo_store` | e70505e | 107,216 | 24 fakeram7 256x256 | 1,606.9 ps | -4.9 ps |
-| `sk_score_array`, LANES=512 | e70505e | 868,620 | 16 fakeregfile 128x64 | 1,076.7 ps | -16.6 ps |
-| `sk_softmax`, LANES=512 | e70505e | 136,171 | 16 fakeregfile 128x64 | 679.8 ps | 7.3 ps |
-| `sk_value_array`, LANES=512 | e70505e | 1,062,691 | 32 fakeregfile 128x64 | 870.6 ps | -12.9 ps |
-| `sk_finalize` | e70505e | 203,567 | 8 fakeregfile 128x64 | 510.8 ps | 19.5 ps |
-| `sk_append_copy` | 727dd84 | 302,279 | 32 fakeram7 128x64, 8 fakeregfile 128x64, 8 fakeregfile 64x64 | 545.1 ps | -22.3 ps |
-| `sk_top`, default build (`make synth`) | 727dd84 | 3,527,388 | 178 | 950.4 ps | -1.3 ps |
+| arithmetic cells (11) | f9fb424 | 34 to 31,436 | none | 653.7 ps (`sk_fp32_add_tree`) or more | 18.9 ps or more |
+| `sk_regs` | f9fb424 | 22,750 | none | 1,663.3 ps | 26.9 ps |
+| `sk_queue_mgr` | f9fb424 | 46,347 | none | 1,086.6 ps | 13.7 ps |
+| `sk_bt_walker` | f9fb424 | 66,087 | 8 fakeregfile 64x64 | 1,065.1 ps | 7.5 ps |
+| `sk_kv_fetch` | f9fb424 | 115,014 | 8 fakeram7 256x256, 18 fakeregfile 128x64 | 1,108.1 ps | -1.4 ps |
+| `sk_comp_decoder` | f9fb424 | 165,855 | none | 1,319.3 ps | 26.9 ps |
+| `sk_page_decoder` | f9fb424 | 212,293 | none | 1,192.4 ps | 13.7 ps |
+| `sk_qo_store` | f9fb424 | 107,216 | 24 fakeram7 256x256 | 1,606.9 ps | -4.9 ps |
+| `sk_score_array`, LANES=512 | f9fb424 | 868,620 | 16 fakeregfile 128x64 | 1,076.7 ps | -16.6 ps |
+| `sk_softmax`, LANES=512 | f9fb424 | 136,171 | 16 fakeregfile 128x64 | 679.8 ps | 7.3 ps |
+| `sk_value_array`, LANES=512 | f9fb424 | 1,062,691 | 32 fakeregfile 128x64 | 870.6 ps | -12.9 ps |
+| `sk_finalize` | f9fb424 | 203,567 | 8 fakeregfile 128x64 | 510.8 ps | 19.5 ps |
+| `sk_append_copy` | f9fb424 | 302,279 | 32 fakeram7 128x64, 8 fakeregfile 128x64, 8 fakeregfile 64x64 | 545.1 ps | -22.3 ps |
+| `sk_top`, smallest build (`make synth SYNTH_TOP_PARAMS=...`) | f9fb424 | 1,754,667 | 130 | 902.2 ps | -1.3 ps |
+| `sk_top`, default build (`make synth`) | 727dd84, same sources as f9fb424 | 3,527,388 | 178 | 950.4 ps | -1.3 ps |
 
-The runs were made on 2026-12-21. The RTL of e70505e differs from that of 727dd84 only in the fetch unit and the append engine's FP8 quantizer, whose units were run again on 727dd84, and the RTL after 727dd84 differs only in the bound checkers, which synthesis does not read. The default `sk_top` therefore meets setup at 360 MHz on the RTL of main. The run before it, on e70505e, missed by 330.1 ps on one net that drove all 32 lanes of the FP8 quantizer across kept module boundaries, which 13a77ea fixed by registering the quantizer inputs once per lane (`doc/synthesis.rst`, Top-level size). The per-row valid copies of the arrays (`k_valid`, `k_row_valid`, `q_load_row`, `read_done` and the product valid) are each a register of their own, and the default `sk_top` netlist keeps every copy.
+`make synth-units` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC with two jobs, on a machine shared with the other release checks. `make synth` of the smallest build ran on f9fb424 on the same day (3,042 s, OpenSTA at 7.75 GB). The default `sk_top` was synthesized on 727dd84 (2026-12-21, 5,654 s, OpenSTA at about 15 GB) and not again, because its 15 GB did not fit beside the other checks. The fingerprints that `syn/run.sh` records of the 120 source files and 4 flow files it read match the files of f9fb424, so it is the synthesis of the released RTL. Every design meets setup at WC. The hold misses at BC are on paths from a flop or an input straight into macro write data, the class that layout's hold repair handles. None of these designs has been laid out (see Known issues). The per-row valid copies of the arrays (`k_valid`, `k_row_valid`, `q_load_row`, `read_done` and the product valid) are each a register of their own, and the default `sk_top` netlist keeps every copy.
 
 ### Layout
 
-`make layout LAYOUT_DESIGN=sk_fp32_add NUM_CORES=2` on e999d31 (2026-12-21) laid out the FP32 adder cell, the building block of every adder tree, to the end: every net routed, no router DRC violation, setup and hold slack of 516.4 ps and 8.1 ps at WC and 1,460.0 ps and 11.3 ps at BC, 248.3 um2 of cells at 41.0% utilization, in 637 s. No unit finished (see Known issues).
+`make layout` lays out `sk_regs` (22,750 cells, 2,534 pins) to the end on bdd85a0, whose RTL is that of f9fb424 (2026-12-21, `NUM_CORES=3`, 122 minutes and 8.8 GB at its peak on a shared machine). Every net is routed with no router DRC violation, and the slack is positive at both corners at the 2,777 ps clock. The die is sized from the cells at 35% utilization, because the pins need less edge.
 
-### Checks
+| Figure | `sk_regs` |
+|---|---|
+| setup and hold slack, WC | 1,003.7 ps and 100.4 ps |
+| setup and hold slack, BC | 1,661.6 ps and 41.0 ps |
+| instance area, utilization | 3,609.1 um2, 39.2% of a 98.1 um square die |
+| power | 4.98 mW |
+| router DRC violations, unrouted nets | 0, none |
+
+The FP32 adder cell `sk_fp32_add` also has a finished layout (e999d31, every check met). `doc/synthesis.rst` (Layout results) gives both runs in full. No other unit and no build of `sk_top` has been laid out (see Known issues).
+
+### Gate-level simulation
+
+`make gls` on the netlist of `make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'` (RTL of f9fb424) passed on f0babe7 (2026-12-21, 783 s, 5.4 GB at its peak). Icarus needs about 16 GB for the whole netlist of 1,754,667 cells, so both checks run on the part that drives the control outputs and PRDATA (595,174 cells and 34 macros, every cell kept unchanged). With every flop and RAM word at X and `rst_n` low for 1 or 16 cycles, every AXI VALID and READY, PREADY, PSLVERR and `irq` was known from the first cycle after reset, and the registers read their reset values. `test_registers.py` (`access_in_first_cycle_after_reset`) passed on the netlist in 501 cycles. A decode case on the whole netlist has not run (see Known issues).
+
+### Release checks
+
+The checks below ran on 2026-12-21 on one 8-core machine shared by all of them, on f9fb424 unless the row names another commit.
 
 | Check | Result |
 |---|---|
-| `make formal` | 20 SymbiYosys proofs (FIFOs, arbiters, walker fence and translation property, reorder-buffer regions at MAX_BURSTS 2, 4 and 8, job table, tile credits, the record client's write slot), all unbounded except the walker's version check (depth 18). `make formal FORMAL_JOBS=2` passed all 20 in 168 s on 157f2e6, and the local `.ci/run` on 737cd71 passed all 20 in 93 s |
-| `make mutants` | 100 one-line RTL faults in `dv/mutants/mutants.csv`: with every row at its last result, 94 killed and 6 shown equivalent by proof. No full run of the table has been made on the present RTL |
-| `make regress SEEDS=20` | 36 of 40 seeds passed on the RTL and testbench of 0d292bf (2026-12-21, 95 minutes at three jobs). The four failures were faults of the testbench (two) and of the mix's cycles bounds under the clarified record specification (two), and all four pass on the fixed testbench. The passing seeds were not run again on the fixed testbench, and the regression was not run on the RTL after 0d292bf (fetch and quantizer fixes) |
-| `make test-small` | 67 of 67 items passed on 0d292bf (2026-12-21, 2 hours 43 minutes at three jobs on a loaded machine). Not run on the later RTL |
-| `make sweep` | all ten points passed, bit-identical to the default build and the model, on 22af40f (2026-12-21). Not run since, so the RTL changes after 22af40f are not covered by it |
-| `make model` | 3.8 million states of the fence message model and 2.7 million of the walker pipeline model explored without a violation (last run on an earlier commit, unchanged models) |
+| `make test-small` | 69 of 69 items passed (67 top-level cases and mix seeds 1 and 2 on the smallest build), 1,309 s at two jobs |
+| `make regress SEEDS=20` | 40 of 40 seeds passed, 20 on each build at three times the CI length, 4,896 s at three jobs |
+| `make sweep` | all ten points passed, bit-identical to the default build and the model, 4,757 s |
+| `make mutants MUTANT_BUDGET=` | every one of the 100 rows ran, with the limit per mutant raised from 900 s to 1,800 s for the loaded machine: 94 killed, 6 proved equivalent, none survived (`doc/formal.rst`, Mutant results) |
+| `make targets` | as in Targets above, the L2 row target missed as listed |
+| `make synth-units` | every unit and arithmetic cell, 7,949 s at two jobs: every design meets setup at WC, five miss hold at BC before placement (Timing) |
+| `make synth` | the smallest build on f9fb424 meets setup with 902.2 ps and misses hold by 1.3 ps. The default build is the run of 727dd84, whose sources are those of f9fb424 (Timing) |
+| `make layout` | `sk_regs` on bdd85a0 (RTL of f9fb424): every net routed, no router DRC violation, positive slack at WC and BC |
+| `make gls` | passed on the netlist of f9fb424 (above) |
+| `make formal` | 20 SymbiYosys proofs, all unbounded except the walker's version check (depth 18): all 20 passed in 96 s in the local `.ci/run` on e7d2b89, whose RTL and proofs are those of f9fb424 |
+| `make model` | 3.8 million states of the fence message model and 2.7 million of the walker pipeline model explored without a violation, on the models of 3d6064e, which have not changed since |
 
 ### Coverage
 
-The coverage flow ran on 2026-12-21 on the RTL and checkers of 0d292bf, on the smallest build and on `lanes64` (LANES=64 with every head dimension up to 256), with the items run as `SK_COVERAGE=1 SK_CASE_BUILDS="small lanes64"` pytest batches and then merged. 117 items completed, all passing. Every top-level case ran on at least one build, and 30 items (29 smallest-build cases that ran at `lanes64`, and `growing_sequence` at `lanes64`) did not run because of the time. The default build was not instrumented. The RTL changed after 0d292bf (fetch and quantizer fixes), and the run was not repeated on it. `doc/verification.rst` (Coverage) gives the figures per folder and per build.
+The coverage flow last ran on 2026-12-21 on the RTL and checkers of 0d292bf, on the smallest build and on `lanes64` (LANES=64 with every head dimension up to 256), and was not repeated on f9fb424 (see Known issues). 117 items completed, all passing, and 30 items did not run because of the time. `doc/verification.rst` (Coverage) gives the figures per folder and per build.
 
 | Measure | Result |
 |---|---|
@@ -154,18 +188,21 @@ The coverage flow ran on 2026-12-21 on the RTL and checkers of 0d292bf, on the s
 | testbench bins | 60 of 60, every job shape at every head dimension included |
 | checker cover points | 43 of 47. The every-ID points of both read ports cannot be hit, and the record client's AW stall cannot be hit (proved, `dv/coverage/unreachable.txt`). The copy client's AW stall was reached by `copy_aw_stall`, which came after the run |
 
-Sources under 90% of their lines are the RAM wrappers (the shape function runs only during elaboration), `sk_log2` and `sk_recip` (special inputs that the engine never passes), `sk_append_copy_wdata` (Verilator counts early returns of a function as never taken, shown by `dv/coverage/return_in_function.sv`) and `sk_append_copy_rows` at 89.5% (three reachable append corners without a directed case: an epoch flip while an append has issued part of its row writes, a stop while waiting for a held translation, and a bus error on an append's translation).
+Sources under 90% of their lines are the RAM wrappers (the shape function runs only during elaboration), `sk_log2` and `sk_recip` (special inputs that the engine never passes), `sk_append_copy_wdata` (Verilator counts early returns of a function as never taken, shown by `dv/coverage/return_in_function.sv`) and `sk_append_copy_rows` at 89.5%. Its three unreached paths (an epoch flip between an append's row writes, a stop while the writer waits for a held translation, and a bus error on an append's translation) are reached since by `test_append_cases.py` on both builds, checked on an instrumented smallest build.
 
 ## Known issues
 
 - The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the FP64 result rounded to BF16. `test_targets[default-accuracy_against_fp64]` is the one entry of `dv/known_issues.txt`.
-- Five unit runs and the default `sk_top` miss hold at BC before placement by 1.3 to 22.3 ps, on paths from a flop or an input straight into macro write data. Only a layout with hold repair can close them, and none of these designs was laid out.
-- Layout: no unit has been laid out to the end, so the block is not signed off. `sk_regs` (22,750 cells, 2,534 pins) was tried twice more with the die and pins sized for the pin count (`doc/synthesis.rst`, Die size and pins). Global routing met timing at both corners, but detailed routing left 6,758 violations after its first pass, nine in ten of them on M1 and M2 among the cells, so the die edge is not what holds the router up. Both runs were ended in detailed routing at about 8 GB to leave memory for a top-level timing run. A lower placement density was not tried. Only the FP32 adder cell finished. The other units are 2 to 47 times larger than `sk_regs`, and `sk_top` was not laid out at any build.
-- No release has been made. The release checks were not all run on one commit: the regression, `make test-small` and the coverage run are of 0d292bf, the sweep of 22af40f, and no full mutant run has been made on the present table. Between 0d292bf and the present RTL the fetch unit and the FP8 quantizer changed.
-- `sk_append_copy_rows` has three reachable corners that no test reaches (see Coverage).
+- Layout sign-off is incomplete. `make pnr` lays out `sk_regs` only, and its steps (`make layout`, `make synth` of the smallest build and `make gls`) ran one by one, not as one `make pnr`. The `sk_regs` finish report lists nine max-slew violations of at most 9.7 ps on one net, which `syn/layout_report.py` does not check. `sk_top` (3.5 million cells at the default build, 1.75 million at the smallest) and the other units (2 to 47 times the cells of `sk_regs`) were not laid out, because their detailed routing would take tens to hundreds of CPU hours on this flow (`doc/synthesis.rst`, What was not laid out). The clock target is therefore met only before placement.
+- Hold at BC misses before placement by 1.3 to 22.3 ps in `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` and in `sk_top` at both builds, on paths from a flop or an input straight into macro write data. Only a layout with hold repair can close them, and none of these designs was laid out.
+- `make synth` of the default `sk_top` ran on 727dd84 and was not repeated on f9fb424, because it needs about 15 GB for STA and could not share the machine with the other release checks. The 120 source files and 4 flow files that it read are byte-identical at f9fb424 (the fingerprints that `syn/run.sh` records were checked against f9fb424), so it synthesized the released RTL.
+- Gate-level simulation covers only the part of the smallest netlist that drives the control outputs and PRDATA, because Icarus needs about 16 GB for the whole netlist. No job with KV traffic has run on gates, and the AXI address and write-data outputs were not checked on gates.
+- The requirements put coverage in CI, but it runs outside CI (`make coverage`), because the instrumented builds and the suite take over two hours on 8 cores. Its last run is of 0d292bf, before the fetch fixes of 34d2d34 and 727dd84 and the quantizer change of 13a77ea, and it was not repeated on f9fb424 for the time. The cases added after it were checked for their own corners only.
 - Mutant row 80 is shown equivalent only with undefined bits read as zero, because its extra loop pass reads a bit of `present` that does not exist. Rows 90, 94, 119 and 123 are killed only by reset cases that read the flags themselves.
 - Formal limits: the walker's end-to-end version check is bounded at depth 18 and has no simulation twin. The job table's response bound assumes that its neighbours answer within 16, 8 and 4 cycles. The record-slot proof checks a copy of the checker's counting logic, so a change to that logic must be copied into `dv/formal/sk_record_aw_formal.sv`.
 - `make elab` keeps the hierarchy for the two shipped builds only, so a multiply driven net that exists only at a sweep point would not be found. The hierarchical read uses the behavioural RAM models, where synthesis reads the macros as black boxes.
 - The random mix brackets the record's cycles field from the bus, because dispatch and the hand-over to the write master cannot be seen at the ports, and it allows 2 cycles at each end. Commands, rejected descriptors and jobs aborted before dispatch have only the upper bound. A replay of an aborted job on an FP8 sequence is compared with the model at its replay only, because a repeated append may quantize its rows with another slot's scales.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- The cycle watchdog of the mix names at most four open jobs in its message.
+- The interface specification does not give the block-table cache's set index or replacement rule, and `block_table_cache_ways_and_entries` takes both from the microarchitecture document. It also does not say whether a lookup that merges into a walk in flight counts as a hit or a miss.
+- `page_decode_rate` makes the memory model answer in AR order by replacing a private method of `dv/tb/sk_tb/axi_mem.py` inside the test, because the model has no setting for it.
+- The local `.ci/run` took 1,893 s (32 minutes) on 8 shared cores, against the aim of 30 minutes. Its time on an idle machine and on 2 cores was not measured.
