@@ -845,6 +845,8 @@ Translation and the invalidation fence
 
 The engine caches block-table entries, tagged by sequence, layer, KV head and logical block. A miss reads the 64-byte line of eight entries that holds the entry and installs only the valid entries of that line. A lookup answered by an invalid entry reads the line once more before the job fails with invalid translation, so you can allocate pages for a growing sequence without invalidating.
 
+The cache holds BTC_ENTRIES entries in BTC_ENTRIES/4 sets of four ways. An entry is placed in the set whose index is the XOR of the low log2(BTC_ENTRIES/4) bits of its block, layer, KV head and sequence. An installed entry takes a free way of its set, or else the way that the set's round-robin pointer names, and the pointer then moves to the next way. Every lookup counts once in BTC_HITS or BTC_MISSES. A lookup that joins a line read already in flight for another lookup counts as a miss.
+
 An invalidation by sequence removes every cached entry of that sequence (all layers and KV heads); invalidate all removes every entry. The invalidation completes, and its record is written, once every transaction that the engine issued with a translation obtained before the invalidation has its last read beat or write response. Translations held for later use and not yet used are discarded and looked up again, and a plane partly read when the invalidation takes effect continues with a fresh translation. The same holds for the rows of an append partly written to a page: the remaining rows are written with a fresh translation. If the entry's format or compressed length has changed for such a plane, the job fails with format mismatch.
 
 Host procedures
