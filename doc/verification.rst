@@ -498,7 +498,7 @@ Feature cases
      - A decode of 2,048 tokens at D=128 with 16-token pages and one row group (8 rows) runs alone for each of BF16, FP8 and compressed BF16 (planes from the model's encoder). The memory answers every burst at once, in AR order, and the write port has no backpressure. The rate of each port is taken over pages 72 to 120, once the ROB is full, as the elements of those pages divided by the cycles between their first beats. It must lie within 1% of 32 elements per cycle. Compressed pages may fall to 32 x 64/65, which allows the extra cycle of a compressed plane.
 
 
-The cache counts rest on two rules that the interface specification does not give. It gives the four ways, the entry count, the line walk and the two counters, but neither the set index nor the replacement. The case takes both from the microarchitecture document (section Block-table walker): the set index is the XOR of the low bits of block, layer, KV head and sequence, and a set fills a free way first and otherwise evicts its round-robin victim. The expected counts hold for every way the round-robin can start at. The specification also does not say whether a lookup that merges into a walk in flight counts as a hit or as a miss, so no lookup of the case meets a walk of its own line.
+The cache counts rest on the set index and the replacement rule. When the case was written the interface specification gave neither, and the case took both from the microarchitecture document (section Block-table walker): the set index is the XOR of the low bits of block, layer, KV head and sequence, and a set fills a free way first and otherwise evicts its round-robin victim. Since bd19115 the interface specification (Translation and the invalidation fence) states both, and that a lookup which joins a line read in flight counts as a miss. The expected counts hold for every way the round-robin can start at, and no lookup of the case meets a walk of its own line.
 
 The smallest build has MAX_BURSTS=1, so each read port has one KV burst open at a time. Its port rate is bounded by the turnaround of that burst rather than by the decoder, and no reordering across KV IDs can occur. ``outstanding_kv_bursts`` and ``page_decode_rate`` therefore run on the default build only.
 

@@ -203,6 +203,5 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - `make elab` keeps the hierarchy for the two shipped builds only, so a multiply driven net that exists only at a sweep point would not be found. The hierarchical read uses the behavioural RAM models, where synthesis reads the macros as black boxes.
 - The random mix brackets the record's cycles field from the bus, because dispatch and the hand-over to the write master cannot be seen at the ports, and it allows 2 cycles at each end. Commands, rejected descriptors and jobs aborted before dispatch have only the upper bound. A replay of an aborted job on an FP8 sequence is compared with the model at its replay only, because a repeated append may quantize its rows with another slot's scales.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- The interface specification does not give the block-table cache's set index or replacement rule, and `block_table_cache_ways_and_entries` takes both from the microarchitecture document. It also does not say whether a lookup that merges into a walk in flight counts as a hit or a miss.
 - `page_decode_rate` makes the memory model answer in AR order by replacing a private method of `dv/tb/sk_tb/axi_mem.py` inside the test, because the model has no setting for it.
 - The local `.ci/run` took 1,893 s (32 minutes) on 8 shared cores, against the aim of 30 minutes. Its time on an idle machine and on 2 cores was not measured.
