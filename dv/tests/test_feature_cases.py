@@ -294,12 +294,6 @@ async def block_table_cache_ways_and_entries(dut):
 # Page decode rate
 
 
-def answer_in_order(port):
-    """Return read bursts in the order of their AR, so that no page waits behind a later one."""
-    eligible = port._eligible
-    port._eligible = lambda cycle: sorted(eligible(cycle), key=lambda burst: burst.txn.issue_cycle)[:1]
-
-
 def compress_sequence(bench, seq):
     """Store every block of seq as the model encoder's compressed planes."""
     planes = np.stack([bench.host.read_plane(seq, block, plane).ravel() for block in range(len(seq.entries)) for plane in (0, 1)])
@@ -330,11 +324,10 @@ def decode_rate(bench, seq, port):
 
 @cocotb.test()
 async def page_decode_rate(dut):
-    reads = ReadPortConfig(latency=0)
+    # Answer bursts in AR order, so that no page waits behind a later one
+    reads = ReadPortConfig(latency=0, in_order=True)
     writes = WritePortConfig(b_latency=2)
     env, bench = await start_bench(dut, read_config=reads, write_config=writes)
-    for port in (env.mem.r0, env.mem.r1):
-        answer_in_order(port)
     rng = np.random.default_rng(304)
     head_dim = head_dim_for_build(128)
     # Give each job one row group, so that the arrays take a slice per cycle

@@ -159,6 +159,7 @@ class ReadPortConfig:
     arready_stall: float = 0.0
     rvalid_gap: float = 0.0
     interleave: bool = False
+    in_order: bool = False
     require_rready: bool = True
 
 
@@ -442,7 +443,9 @@ class AxiReadPort(_Port):
             burst = self._active
         elif self.outstanding:
             eligible = self._eligible(cycle)
-            if eligible:
+            if eligible and config.in_order:
+                burst = min(eligible, key=lambda candidate: candidate.txn.issue_cycle)
+            elif eligible:
                 burst = eligible[0] if len(eligible) == 1 else self.rng.choice(eligible)
         if burst is not None and config.rvalid_gap and self.rng.random() < config.rvalid_gap:
             burst = None

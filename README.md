@@ -93,7 +93,7 @@ The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, 
 
 On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutants one after another on three eighths of the cores and `make test` beside them on the rest. With fewer cores it runs those four first and then `make test`, each on every core. `make test` starts the work units with the longest recorded times first, and `make mutants` runs the rows whose recorded times add up to 720 s on every machine, with every cited equivalence proof. Coverage is not part of CI, because its instrumented builds and runs take over two hours on 8 cores (see Known issues). The checks that repeat in full outside CI are in the release checks table below.
 
-The local run of `.ci/run` on e7d2b89 (2026-12-21, a fresh clone with an empty HOME, 8 cores shared at first with the unit synthesis and the layout of the release checks) passed in 1,893 s: `make lint` in 548 s, `make elab` in 749 s, `make formal` (20 of 20 proofs) in 96 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) in 493 s on three cores, and `make test` (279 passed, 1 expected failure, 917 s of pytest after the builds) on five. The commits after e7d2b89 change the layout script, the recorded item times of `dv/durations.txt` and documents. No run on an idle machine or on 2 cores was made.
+The local run of `.ci/run` on e7d2b89 (2026-12-21, a fresh clone with an empty HOME, 8 cores shared at first with the unit synthesis and the layout of the release checks) passed in 1,893 s: `make lint` in 548 s, `make elab` in 749 s, `make formal` (20 of 20 proofs) in 96 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) in 493 s on three cores, and `make test` (279 passed, 1 expected failure, 917 s of pytest after the builds) on five. The commits after e7d2b89 change the layout script, the recorded item times of `dv/durations.txt`, the memory model's read order setting used by `page_decode_rate` (that case and `outstanding_kv_bursts` passed again with it on the default build, and `dv/tb/test_axi_mem.py` passed) and documents. No run on an idle machine or on 2 cores was made.
 
 ## Measured results
 
@@ -203,5 +203,4 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - `make elab` keeps the hierarchy for the two shipped builds only, so a multiply driven net that exists only at a sweep point would not be found. The hierarchical read uses the behavioural RAM models, where synthesis reads the macros as black boxes.
 - The random mix brackets the record's cycles field from the bus, because dispatch and the hand-over to the write master cannot be seen at the ports, and it allows 2 cycles at each end. Commands, rejected descriptors and jobs aborted before dispatch have only the upper bound. A replay of an aborted job on an FP8 sequence is compared with the model at its replay only, because a repeated append may quantize its rows with another slot's scales.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- `page_decode_rate` makes the memory model answer in AR order by replacing a private method of `dv/tb/sk_tb/axi_mem.py` inside the test, because the model has no setting for it.
 - The local `.ci/run` took 1,893 s (32 minutes) on 8 shared cores, against the aim of 30 minutes. Its time on an idle machine and on 2 cores was not measured.
