@@ -519,7 +519,7 @@ The last two columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` wi
 What was not laid out
 ~~~~~~~~~~~~~~~~~~~~~
 
-``sk_regs`` is the only unit with a finished layout (see Layout results). No other unit and no build of ``sk_top`` was laid out. The estimates below scale the detailed routing of ``sk_regs`` by the cell count, at least 60 minutes of CPU time per pass for every 23,000 cells and at least three passes, and assume the one core that three threads got on the shared machine (a load of 10 to 25 on 8 cores). The hours are hours of CPU time, which on that machine were also hours of wall-clock time. They are estimates, not runs.
+``sk_regs`` is the only unit with a finished layout (see Layout results). No other unit and no build of ``sk_top`` was laid out. The estimates below scale the detailed routing of ``sk_regs`` in its earlier runs by the cell count, 60 minutes of CPU time per pass for every 23,000 cells and three passes. They are estimates, not runs. The finished run of ``sk_regs`` needed five passes in 98 minutes on three threads, so the figures are more likely too low than too high.
 
 .. list-table::
    :header-rows: 1
@@ -529,53 +529,53 @@ What was not laid out
      - Macros
      - Reason
    * - ``sk_top``, smallest build
-     - 1,745,531
+     - 1,754,667
      - 130
-     - More than 220 hours of CPU time for routing. The cell count is that of ``make synth`` on the RTL of 93fceef (2026-12-21).
+     - About 229 hours of CPU time for routing. The cell counts in this table are those of ``make synth`` and ``make synth-units`` on f9fb424.
    * - ``sk_value_array``
-     - 1,083,407
+     - 1,062,691
      - 32
-     - More than 140 hours. The cell counts of both arrays are those of their unit synthesis on 2026-12-21, on a commit that is not in the history of main.
+     - About 139 hours.
    * - ``sk_score_array``
-     - 864,371
+     - 868,620
      - 16
-     - More than 110 hours.
+     - About 113 hours.
    * - ``sk_append_copy``
-     - 292,505
+     - 302,279
      - 48
-     - More than 38 hours.
+     - About 39 hours.
    * - ``sk_page_decoder``
-     - 210,280
+     - 212,293
      - none
-     - More than 27 hours.
+     - About 28 hours.
    * - ``sk_finalize``
-     - 203,987
+     - 203,567
      - 8
-     - More than 26 hours.
+     - About 27 hours.
    * - ``sk_comp_decoder`` (inside each page decoder)
-     - 165,621
+     - 165,855
      - none
-     - More than 21 hours.
+     - About 22 hours.
    * - ``sk_softmax``
-     - 133,797
+     - 136,171
      - 16
-     - More than 17 hours.
+     - About 18 hours.
    * - ``sk_kv_fetch``
-     - 115,722
+     - 115,014
      - 26
-     - More than 15 hours.
+     - About 15 hours.
    * - ``sk_qo_store``
-     - 107,200
+     - 107,216
      - 24
-     - More than 14 hours.
+     - About 14 hours.
    * - ``sk_bt_walker``
-     - 66,251
+     - 66,087
      - 8
-     - More than 8.5 hours. Not started.
+     - About 9 hours. Not started.
    * - ``sk_queue_mgr``
-     - 45,684
+     - 46,347
      - none
-     - More than 6 hours. Not started.
+     - About 6 hours. Not started.
 
 The detailed router of ``sk_regs`` held 6 to 8.8 GB. How its memory grows with the block is not known from these runs, so a larger unit may also not fit beside other work on a 24 GB machine.
 
