@@ -32,7 +32,7 @@ Samarkand-PAE is a paged-attention engine for large-language-model inference, wr
 
 ## Release 1.0
 
-Release 1.0 is the RTL of f9fb424. The release checks below ran on f9fb424, except four that ran on other commits, each named in its row: the synthesis of the default `sk_top` (727dd84, whose RTL differs only in bound checkers that synthesis does not read), the layout of `sk_regs` (bdd85a0, which adds its floorplan setting), the gate-level simulation (f0babe7, which adds `make gls`) and `make formal` (in the local `.ci/run` on e7d2b89, with the proofs and RTL of f9fb424). The commits after f9fb424 add top-level cases (`test_append_cases.py`, `test_feature_cases.py`, `test_order_cases.py`), `make gls`, `make pnr`, the layout setting and documents, and change no RTL. The added cases passed on the RTL of f9fb424 when they were written, and again in `make test` of the local `.ci/run` on e7d2b89. Every feature of the specification is built. The release is signed off in layout for `sk_regs` alone: `sk_top` has been synthesized and timed but not placed and routed, and the per-row error target is missed (see Known issues).
+Release 1.0 is the RTL of f9fb424. The release checks below ran on f9fb424, except four that ran on other commits, each named in its row: the synthesis of the default `sk_top` (727dd84, whose RTL differs only in bound checkers that synthesis does not read), the layout of `sk_regs` (bdd85a0, which adds its floorplan setting), the gate-level simulation (f0babe7, which adds `make gls`) and `make formal` (in the local `.ci/run` on a4399e1, with the proofs and RTL of f9fb424). The commits after f9fb424 add top-level cases (`test_append_cases.py`, `test_feature_cases.py`, `test_order_cases.py`), `make gls`, `make pnr`, the layout setting and documents, and change no RTL. The added cases passed on the RTL of f9fb424 when they were written, and again in `make test` of the local `.ci/run` on a4399e1. Every feature of the specification is built. The release is signed off in layout for `sk_regs` alone: `sk_top` has been synthesized and timed but not placed and routed, and the per-row error target is missed (see Known issues).
 
 ## Features
 
@@ -93,7 +93,7 @@ The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, 
 
 On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutants one after another on three eighths of the cores and `make test` beside them on the rest. With fewer cores it runs those four first and then `make test`, each on every core. `make test` starts the work units with the longest recorded times first, and `make mutants` runs the rows whose recorded times add up to 720 s on every machine, with every cited equivalence proof. Coverage is not part of CI, because its instrumented builds and runs take over two hours on 8 cores (see Known issues). The checks that repeat in full outside CI are in the release checks table below.
 
-The local run of `.ci/run` on e7d2b89 (2026-12-21, a fresh clone with an empty HOME, 8 cores shared at first with the unit synthesis and the layout of the release checks) passed in 1,893 s: `make lint` in 548 s, `make elab` in 749 s, `make formal` (20 of 20 proofs) in 96 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) in 493 s on three cores, and `make test` (279 passed, 1 expected failure, 917 s of pytest after the builds) on five. The commits after e7d2b89 change the layout script, the recorded item times of `dv/durations.txt`, the memory model's read order setting used by `page_decode_rate` (that case and `outstanding_kv_bursts` passed again with it on the default build, and `dv/tb/test_axi_mem.py` passed) and documents. No run on an idle machine or on 2 cores was made.
+The local run of `.ci/run` on a4399e1 (2026-12-21, a fresh clone with an empty HOME, 8 cores with no other work) passed in 1,244 s: `make lint` in 226 s, `make elab` in 555 s, `make formal` (20 of 20 proofs) in 75 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) in 383 s on three cores, and `make test` (279 passed, 1 expected failure, 648 s of pytest after the builds) on five. The run before it, on e7d2b89 with the machine shared at first with the release checks, passed in 1,893 s. The commits after a4399e1 change only documents. No run on 2 cores was made.
 
 ## Measured results
 
@@ -173,7 +173,7 @@ The checks below ran on 2026-12-21 on one 8-core machine shared by all of them, 
 | `make synth` | the smallest build on f9fb424 meets setup with 902.2 ps and misses hold by 1.3 ps. The default build is the run of 727dd84, whose sources are those of f9fb424 (Timing) |
 | `make layout` | `sk_regs` on bdd85a0 (RTL of f9fb424): every net routed, no router DRC violation, positive slack at WC and BC |
 | `make gls` | passed on the netlist of f9fb424 (above) |
-| `make formal` | 20 SymbiYosys proofs, all unbounded except the walker's version check (depth 18): all 20 passed in 96 s in the local `.ci/run` on e7d2b89, whose RTL and proofs are those of f9fb424 |
+| `make formal` | 20 SymbiYosys proofs, all unbounded except the walker's version check (depth 18): all 20 passed in 75 s in the local `.ci/run` on a4399e1, whose RTL and proofs are those of f9fb424 |
 | `make model` | 3.8 million states of the fence message model and 2.7 million of the walker pipeline model explored without a violation, on the models of 3d6064e, which have not changed since |
 
 ### Coverage
@@ -203,4 +203,4 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - `make elab` keeps the hierarchy for the two shipped builds only, so a multiply driven net that exists only at a sweep point would not be found. The hierarchical read uses the behavioural RAM models, where synthesis reads the macros as black boxes.
 - The random mix brackets the record's cycles field from the bus, because dispatch and the hand-over to the write master cannot be seen at the ports, and it allows 2 cycles at each end. Commands, rejected descriptors and jobs aborted before dispatch have only the upper bound. A replay of an aborted job on an FP8 sequence is compared with the model at its replay only, because a repeated append may quantize its rows with another slot's scales.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- The local `.ci/run` took 1,893 s (32 minutes) on 8 shared cores, against the aim of 30 minutes. Its time on an idle machine and on 2 cores was not measured.
+- The time of `.ci/run` on 2 cores was not measured. On 8 idle cores it took 21 minutes, within the aim of 30.
