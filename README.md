@@ -58,7 +58,6 @@ Each case below runs in `make test` on the default build, and `make test-small` 
 | Reset in mid-traffic, reset released on a clock edge and access in the first cycle after reset | `test_memory.py` (`reset_in_mid_traffic`, `reset_release_on_clock_edge`, `doorbell_in_first_cycle_after_reset`), `test_registers.py` (`access_in_first_cycle_after_reset`) |
 | Build parameters LANES (64 to 512), MAX_HEAD_DIM, MAX_BURSTS and BTC_ENTRIES with bit-identical results | `test_sweep.py` (`make sweep` only) |
 
-
 ## Build and test
 
 You need Verilator 5.052, slang, Yosys 0.69 with `read_slang`, Verible, SymbiYosys with yices and abc, eqy, and Python 3.11 with cocotb 2.1, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, NumPy, ml-dtypes, pytest and pytest-xdist. Synthesis and layout need OpenROAD-flow-scripts in `$FLOW_HOME`. `.ci/run` installs the packages and runs the checks that continuous integration runs:
@@ -87,7 +86,6 @@ bash .ci/run
 | `make pnr` | no | the release sign-off: `make layout` for each design of `PNR_DESIGNS` (`sk_regs`), then `make synth` at the smallest build and `make gls` |
 
 The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16).
-
 
 ### Continuous integration
 
