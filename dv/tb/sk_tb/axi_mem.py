@@ -267,6 +267,16 @@ class _Port:
         self.system.failures.append(text)
         raise AxiProtocolError(text)
 
+    def _fields(self, cycle, channel, handles):
+        """Values of a channel's fields, failing on a bit that is X or Z while its VALID is high."""
+        values = []
+        for handle in handles:
+            value = handle.value
+            if not getattr(value, "is_resolvable", True):
+                self._fail(cycle, f"{channel} field {getattr(handle, '_name', handle)} is {value} while {channel}VALID is high")
+            values.append(int(value))
+        return tuple(values)
+
     def _check_address(self, cycle, channel, txn, size, burst, lock, cache, prot):
         if burst != BURST_INCR:
             self._fail(cycle, f"{channel} burst type {burst} is not INCR ({txn})")
@@ -372,7 +382,7 @@ class AxiReadPort(_Port):
         if self._ar_hold is not None and not arvalid:
             self._fail(cycle, f"ARVALID dropped before ARREADY (held {self._ar_hold})")
         if arvalid and (self._arready_out or self._ar_hold is None):
-            payload = tuple(int(h.value) for h in self.ar_fields)
+            payload = self._fields(cycle, "AR", self.ar_fields)
             if self._ar_hold is not None and payload != self._ar_hold:
                 self._fail(cycle, f"AR payload changed while waiting: {self._ar_hold} -> {payload}")
             if self._arready_out:
@@ -550,7 +560,7 @@ class AxiWritePort(_Port):
         if self._aw_hold is not None and not awvalid:
             self._fail(cycle, f"AWVALID dropped before AWREADY (held {self._aw_hold})")
         if awvalid and (self._awready_out or self._aw_hold is None):
-            payload = tuple(int(h.value) for h in self.aw_fields)
+            payload = self._fields(cycle, "AW", self.aw_fields)
             if self._aw_hold is not None and payload != self._aw_hold:
                 self._fail(cycle, f"AW payload changed while waiting: {self._aw_hold} -> {payload}")
             if self._awready_out:
@@ -566,7 +576,7 @@ class AxiWritePort(_Port):
         if self._w_hold is not None and not wvalid:
             self._fail(cycle, "WVALID dropped before WREADY")
         if wvalid and (self._wready_out or self._w_hold is None):
-            beat = (int(self.wdata.value), int(self.wstrb.value), int(self.wlast.value))
+            beat = self._fields(cycle, "W", (self.wdata, self.wstrb, self.wlast))
             if self._w_hold is not None and beat != self._w_hold:
                 self._fail(cycle, "W data, strobe or last changed while waiting for WREADY")
             if self._wready_out:
