@@ -7,7 +7,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from sk_tb.axi_mem import RESP_OKAY, RESP_SLVERR, AxiMemorySystem, AxiProtocolError, ReadPortConfig, SparseMemory, WritePortConfig  # noqa: E402
+from sk_tb.axi_mem import RESP_DECERR, RESP_OKAY, RESP_SLVERR, AxiMemorySystem, AxiProtocolError, ReadPortConfig, SparseMemory, WritePortConfig  # noqa: E402
 
 READ_SIGNALS = ("arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache", "arprot", "arvalid", "arready", "rid", "rdata", "rresp", "rlast", "rvalid", "rready")
 WRITE_SIGNALS = ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot", "awvalid", "awready", "wdata", "wstrb", "wlast", "wvalid", "wready", "bid", "bresp", "bvalid", "bready")
@@ -339,6 +339,21 @@ def test_counted_error_ranges():
     assert [response[2] for response in writer.responses] == [RESP_SLVERR, RESP_OKAY]
     assert 0x7020 not in harness.mem.failed_writes
     assert harness.mem.memory.read(0x7020, 32) == pattern(0x7100).to_bytes(64, "little")[32:]
+
+
+def test_decode_error_ranges():
+    harness = Harness(ReadPortConfig(latency=3))
+    harness.mem.inject_error(0x80C0, 64, write=False, bursts=1, resp=RESP_DECERR)
+    harness.mem.inject_error(0x9000, 64, read=False, resp=RESP_DECERR)
+    reader = ReadMaster(harness.top, "axi_r0", [(2, 0x8000, 4)])
+    writer = WriteMaster(harness.top, [(3, 0x9000, [(pattern(0x9000), (1 << 64) - 1)])])
+    harness.masters += [reader, writer]
+    harness.step(40)
+    print("only the last beat of the read burst answers DECERR, and the burst notes it")
+    assert [beat[3] for beat in reader.beats] == [RESP_OKAY, RESP_OKAY, RESP_OKAY, RESP_DECERR]
+    txn = harness.mem.r0.log[0]
+    assert txn.resp == RESP_DECERR and [beat for beat, _ in txn.error_beats] == [3]
+    assert writer.responses[0][2] == RESP_DECERR
 
 
 def test_failed_write_data():

@@ -20,6 +20,7 @@ BURST_INCR = 1
 CACHE_MODIFIABLE_BUFFERABLE = 0b0011
 RESP_OKAY = 0
 RESP_SLVERR = 2
+RESP_DECERR = 3
 
 
 class AxiProtocolError(AssertionError):
@@ -125,6 +126,7 @@ class Transaction:
     data: bytes | None = None
     first_byte: int | None = None
     valid_cycle: int | None = None
+    error_beats: list = field(default_factory=list)
 
     @property
     def end_addr(self):
@@ -185,6 +187,7 @@ class ErrorRange:
     ids: frozenset | None = None
     bursts: int | None = None
     hits: int = 0
+    resp: int = RESP_SLVERR
 
     def applies(self, port, kind, ident):
         if self.port is not None and self.port != port:
@@ -468,11 +471,11 @@ class AxiReadPort(_Port):
         self._active = burst
         txn = burst.txn
         address = (txn.addr & ~BEAT_MASK) + burst.beat * BEAT_BYTES
-        failing = self.system.error_at(self.name, "read", address, address + BEAT_BYTES, txn.id)
-        failing = failing or any(entry.start < address + BEAT_BYTES and address < entry.end for entry in txn.failing)
-        resp = RESP_SLVERR if failing else RESP_OKAY
+        resp = self.system.error_at(self.name, "read", address, address + BEAT_BYTES, txn.id)
+        resp = resp or next((entry.resp for entry in txn.failing if entry.start < address + BEAT_BYTES and address < entry.end), RESP_OKAY)
         if resp != RESP_OKAY:
             txn.resp = resp
+            txn.error_beats.append((burst.beat, cycle))
         self._rvalid_out = 1
         self._beat_out = burst
         self._set(self.rvalid, 1)
@@ -656,8 +659,9 @@ class AxiWritePort(_Port):
         # Keep the data of a failed write by its first written byte, so that a reader can still see what was sent
         strobe = burst.beats[0][1]
         first = base + (strobe & -strobe).bit_length() - 1 if strobe else txn.addr
-        if txn.failing or self.system.error_at(self.name, "write", txn.addr, txn.end_addr, txn.id):
-            txn.resp = RESP_SLVERR
+        resp = txn.failing[0].resp if txn.failing else self.system.error_at(self.name, "write", txn.addr, txn.end_addr, txn.id)
+        if resp:
+            txn.resp = resp
             txn.data = b"".join(data.to_bytes(BEAT_BYTES, "little") for data, _ in burst.beats)[first - base :]
             self.system.failed_writes[first] = txn
             return
@@ -825,13 +829,14 @@ class AxiMemorySystem:
         self.w.hold_w_ids.clear()
         self.w.hold_b_ids.clear()
 
-    def inject_error(self, start, length, read=True, write=True, port=None, ids=None, bursts=None):
-        """Answer SLVERR for every beat that touches [start, start + length).
+    def inject_error(self, start, length, read=True, write=True, port=None, ids=None, bursts=None, resp=RESP_SLVERR):
+        """Answer SLVERR, or resp, for every beat that touches [start, start + length).
 
         ids limits the error to bursts of those IDs. With bursts set, only that many
         bursts fail, the first ones accepted after this call, and then the range is spent.
+        A read burst fails only on the beats that touch the range, a write burst as a whole.
         """
-        entry = ErrorRange(start, start + length, read, write, port, None if ids is None else frozenset(ids), bursts)
+        entry = ErrorRange(start, start + length, read, write, port, None if ids is None else frozenset(ids), bursts, resp=resp)
         self.errors.append(entry)
         return entry
 
@@ -854,13 +859,13 @@ class AxiMemorySystem:
             self.errors.remove(entry)
 
     def error_at(self, port, kind, start, end, ident=None):
-        """True when an uncounted range fails this access."""
+        """Response of the first uncounted range that fails this access, or 0 (OKAY, false) when none does."""
         for entry in self.errors:
             if entry.bursts is not None or not entry.applies(port, kind, ident):
                 continue
             if start < entry.end and entry.start < end:
-                return True
-        return False
+                return entry.resp
+        return RESP_OKAY
 
     def free_range(self, start, length, since, label, ignore=()):
         """Fail on any read of [start, start + length) accepted after cycle since, or still returning data then.
