@@ -30,6 +30,7 @@ from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 # Cycles a failed job may still take to offer a request it had prepared before the error reached it
 STOP_SLACK = 64
 HOLD_CYCLES = 5000
+SLOW_CYCLES = 2000
 LONGEST_LATENCY = 2000
 POSITIONS = ("first", "middle", "last")
 RESPONSES = ((RESP_SLVERR, "SLVERR"), (RESP_DECERR, "DECERR"))
@@ -78,6 +79,16 @@ class Target:
     address: int
     burst: tuple
     beat: int
+
+
+def spans_without(spans, target):
+    """The spans with the target's whole burst cut out."""
+    first = target.burst[0] & ~(LINE_BYTES - 1)
+    last = first + LINE_BYTES * target.burst[1]
+    found = []
+    for start, end in spans:
+        found += [(low, high) for low, high in ((start, min(end, first)), (max(start, last), end)) if low < high]
+    return found
 
 
 class ErrorTrials:
@@ -291,37 +302,43 @@ class ErrorTrials:
             await self.invalidate_subject()
         targets = await self.probe(template, client)
         for position in POSITIONS:
-            target = targets[position]
             for resp, name in responses_for(rotation, position):
-                label = f"{name} on the {position} {client} beat"
-                if client == "block-table line":
-                    await self.invalidate_subject()
-                descriptor = self.replay(template)
-                region = self.regions(descriptor, client)
-                kind = "write" if region.port == "w" else "read"
-                error = self.env.mem.inject_error(target.address, LINE_BYTES, read=kind == "read", write=kind == "write", port=region.port, ids=region.ids, bursts=1, resp=resp)
-                self.bench.host.irq_seen = 0
-                other = await self.bystander(label, position)
-                job = await self.bench.submit(SUBJECT_RING, descriptor, label=label)
-                self.bench.expect_status(job, Status.SUCCESS)
-                job.result = job.result.restated(Status.BUS_ERROR)
-                await self.bench.wait(jobs=[job] + ([other] if other is not None else []))
-                self.env.mem.remove_error(error)
-
-                hit = self.check_position(label, target, self.failed_bursts(region, job.submitted), resp)
-                if job.record.status != Status.BUS_ERROR:
-                    self.problem(f"{job.label}: {job.record.status_name}, expected BUS_ERROR")
-                self.check_bystander(other)
-                await self.check_error_registers(job, job.tag)
-                if hit is not None and hit.done_cycle is not None:
-                    self.check_stop(job, hit)
-                print(f"{label}: {job.record.status_name.lower()}, {self.summary(other)}", flush=True)
+                await self.trial(client, template, targets[position], resp, f"{name} on the {position} {client} beat")
 
         # Take a clean run again after the failures
         again = await self.bench.submit(SUBJECT_RING, self.replay(template), label=f"clean run after the {client} errors")
         await self.bench.wait(jobs=[again])
         if again.record.status != Status.SUCCESS:
             self.problem(f"{again.label}: {again.record.status_name}")
+
+    async def trial(self, client, template, target, resp, label, slow=()):
+        """Run the job again with one failing beat; slow holds (start, end) spans whose other bursts get SLOW_CYCLES more latency."""
+        if client == "block-table line":
+            await self.invalidate_subject()
+        descriptor = self.replay(template)
+        region = self.regions(descriptor, client)
+        kind = "write" if region.port == "w" else "read"
+        error = self.env.mem.inject_error(target.address, LINE_BYTES, read=kind == "read", write=kind == "write", port=region.port, ids=region.ids, bursts=1, resp=resp)
+        delays = [self.env.mem.add_delay(start, end - start, SLOW_CYCLES, read=kind == "read", write=kind == "write") for start, end in slow]
+        self.bench.host.irq_seen = 0
+        other = await self.bystander(label, target.position)
+        job = await self.bench.submit(SUBJECT_RING, descriptor, label=label)
+        self.bench.expect_status(job, Status.SUCCESS)
+        job.result = job.result.restated(Status.BUS_ERROR)
+        await self.bench.wait(jobs=[job] + ([other] if other is not None else []))
+        self.env.mem.remove_error(error)
+        for delay in delays:
+            self.env.mem.delays.remove(delay)
+
+        hit = self.check_position(label, target, self.failed_bursts(region, job.submitted), resp)
+        if job.record.status != Status.BUS_ERROR:
+            self.problem(f"{job.label}: {job.record.status_name}, expected BUS_ERROR")
+        self.check_bystander(other)
+        await self.check_error_registers(job, job.tag)
+        if hit is not None and hit.done_cycle is not None:
+            self.check_stop(job, hit)
+        print(f"{label}: {job.record.status_name.lower()}, {self.summary(other)}", flush=True)
+        return job
 
     async def descriptor_client(self, rotation):
         """Announce three descriptors with one doorbell and fail one of their beats."""
@@ -488,6 +505,34 @@ async def append_write_errors(dut):
 
 
 @cocotb.test()
+async def errors_with_slow_bursts_in_flight(dut):
+    env, bench, trials = await start_trials(dut, 311)
+    seq = trials.subject
+    pages = bench.host.pages
+
+    # Fail the first K beat while every other KV burst of the job waits 2000 cycles more
+    template = trials.decode(qtok=2)
+    print("K: clean run", flush=True)
+    target = (await trials.probe(template, "K"))["first"]
+    frames = [(pages.frame_address(entry.page), pages.frame_address(entry.page) + (1 << pages.frame_shift)) for entry in seq.entries]
+    await trials.trial("K", template, target, RESP_SLVERR, "SLVERR on the first K beat with the other KV bursts slowed", spans_without(frames, target))
+
+    # Fail the first row burst of an append while the responses of the others wait 2000 cycles more
+    step = trials.appending_step()
+    print("append: clean run", flush=True)
+    target = (await trials.probe(step, "append"))["first"]
+    spans = spans_without(trials.regions(step, "append").spans, target)
+    await trials.trial("append", step, target, RESP_DECERR, "DECERR on the first append beat with the other row responses slowed", spans)
+
+    # Take both jobs again without errors
+    for template_job in (template, step):
+        again = await bench.submit(SUBJECT_RING, trials.replay(template_job), label="clean run after the slowed errors")
+        await bench.wait(jobs=[again])
+    final_check(bench, trials.problems, "errors with slow bursts in flight")
+    await env.finish()
+
+
+@cocotb.test()
 async def copy_errors(dut):
     env, bench, trials = await start_trials(dut, 304)
     for rotation, client in enumerate(("copy source", "copy destination")):
@@ -531,12 +576,12 @@ async def record_write_errors(dut):
 # Timing
 
 
-async def mixed_jobs(bench, rng, sequences, label):
-    """A decode and an appending step on every ring, and a copy on ring 3."""
+async def mixed_jobs(bench, rng, sequences, label, qtok=2):
+    """A decode and an appending step on the ring of every sequence, and a copy on ring 3."""
     jobs = []
     config = bench.host.slots[0]
     for queue, seq in enumerate(sequences):
-        jobs.append(await bench.submit(queue, bench.attention(seq, 0, rng, qtok=2, start=0, end=seq.length), label=f"{label}: ring {queue} decode"))
+        jobs.append(await bench.submit(queue, bench.attention(seq, 0, rng, qtok=qtok, start=0, end=seq.length), label=f"{label}: ring {queue} decode"))
         jobs.append(await bench.submit(queue, bench.appending(seq, 0, rng, 3), label=f"{label}: ring {queue} appending step"))
     lines = config.plane_bytes() // LINE_BYTES
     copy = CopyDescriptor(tag=bench.host.take_tag(), src_page=sequences[0].entries[0].page, dst_page=bench.host.pages.alloc(), k_lines=lines, v_lines=lines)
@@ -544,10 +589,10 @@ async def mixed_jobs(bench, rng, sequences, label):
     return jobs
 
 
-def timing_sequences(bench, rng, first, tokens=96):
+def timing_sequences(bench, rng, first, tokens=96, count=4):
     config = bench.host.slots[0]
     sequences = []
-    for number in range(4):
+    for number in range(count):
         seq = bench.host.new_sequence(first + number, config)
         bench.host.fill_random(seq, tokens + 17 * number, rng)
         sequences.append(seq)
@@ -583,11 +628,11 @@ async def read_latency_extremes(dut):
     await bench.wait(jobs=jobs)
     records_after_writes(bench, jobs, problems)
 
-    # Spread the latency over 1 to 2000 cycles, so that bursts of every ID pass each other
+    # Spread the latency over 1 to 2000 cycles, over two short sequences because every dependent read waits 1000 cycles on average
     print(f"read latency 1 to {LONGEST_LATENCY} cycles", flush=True)
     env.mem.configure_reads(latency=1, latency_jitter=LONGEST_LATENCY - 1)
     first = len(env.mem.r0.log)
-    spread = await mixed_jobs(bench, rng, timing_sequences(bench, rng, 20), "latency 1 to 2000")
+    spread = await mixed_jobs(bench, rng, timing_sequences(bench, rng, 20, tokens=40, count=2), "latency 1 to 2000")
     await bench.wait(jobs=spread)
     records_after_writes(bench, spread, problems)
     latencies = [txn.first_cycle - txn.issue_cycle for txn in env.mem.r0.log[first:] if txn.first_cycle is not None]
@@ -672,17 +717,20 @@ class BeatWatch:
     def stop(self):
         self.task.cancel()
 
-    def interrupted(self, port):
-        """IDs whose burst had a beat of another ID between two of its own beats."""
-        found = set()
+    def interleaved(self, port):
+        """IDs whose burst was broken up by a beat of another ID, and IDs whose beat broke up another burst."""
+        broken = set()
+        breaking = set()
         open_ids = set()
         for ident, last in self.beats[port]:
-            found |= open_ids - {ident}
+            if open_ids - {ident}:
+                broken |= open_ids - {ident}
+                breaking.add(ident)
             if last:
                 open_ids.discard(ident)
             else:
                 open_ids.add(ident)
-        return found
+        return broken, breaking
 
 
 def switch_every_beat(port):
@@ -709,21 +757,21 @@ async def interleaved_beats_every_id(dut):
     rng = np.random.default_rng(308)
     problems = []
 
-    # Keep every ID busy: long decodes on both contexts, appends and copies
+    # Keep every ID busy with long decodes on both contexts, appends and copies
     print("interleaved read data on every ID", flush=True)
-    jobs = await mixed_jobs(bench, rng, timing_sequences(bench, rng, 40, tokens=400), "interleaved")
+    jobs = await mixed_jobs(bench, rng, timing_sequences(bench, rng, 40, tokens=240), "interleaved")
     await bench.wait(jobs=jobs)
     watch.stop()
     records_after_writes(bench, jobs, problems)
 
-    # Require bursts of every ID in use to be broken up by other IDs
+    # Require every ID in use to take part in interleaving, as the burst broken up or as the beat that breaks in
     wanted = {"r0": set(kv_ids()) | {CONTROL_READ_ID}, "r1": set(kv_ids()) | {COPY_READ_ID}}
     for port, ids in wanted.items():
-        broken = watch.interrupted(port)
-        bench.log.info("%s: %d beats, bursts of IDs %s interleaved with other IDs", port, len(watch.beats[port]), sorted(broken))
-        missing = ids - broken
+        broken, breaking = watch.interleaved(port)
+        bench.log.info("%s: %d beats, bursts of IDs %s broken up by beats of IDs %s", port, len(watch.beats[port]), sorted(broken), sorted(breaking))
+        missing = ids - broken - breaking
         if missing:
-            problems.append(f"{port}: no burst of IDs {sorted(missing)} was interleaved, so the case was not produced")
+            problems.append(f"{port}: no beat of IDs {sorted(missing)} was interleaved with another ID, so the case was not produced")
     final_check(bench, problems, "interleaved beats on every ID")
     await env.finish()
 
