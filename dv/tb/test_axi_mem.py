@@ -356,6 +356,20 @@ def test_decode_error_ranges():
     assert writer.responses[0][2] == RESP_DECERR
 
 
+def test_error_fill():
+    harness = Harness(ReadPortConfig(latency=3))
+    harness.mem.memory.write_beat(0x8000, pattern(0x8000))
+    harness.mem.memory.write_beat(0x8040, pattern(0x8040))
+    harness.mem.inject_error(0x8040, 64, write=False, bursts=1, fill=0xA5)
+    reader = ReadMaster(harness.top, "axi_r0", [(2, 0x8000, 2)])
+    harness.masters.append(reader)
+    harness.step(30)
+    print("the failing beat carries the fill byte, the other beat the memory's data")
+    assert [beat[3] for beat in reader.beats] == [RESP_OKAY, RESP_SLVERR]
+    assert reader.beats[0][2] == pattern(0x8000)
+    assert reader.beats[1][2] == int.from_bytes(b"\xa5" * 64, "little")
+
+
 def test_failed_write_data():
     harness = Harness()
     harness.mem.inject_error(0x7000, 64, read=False, bursts=1)

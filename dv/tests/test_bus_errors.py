@@ -33,6 +33,9 @@ HOLD_CYCLES = 5000
 SLOW_CYCLES = 2000
 LONGEST_LATENCY = 2000
 POSITIONS = ("first", "middle", "last")
+
+# A failing read beat carries this byte everywhere, so that a job or a cached table line that used it would differ from the model
+ERROR_FILL = 0xA5
 RESPONSES = ((RESP_SLVERR, "SLVERR"), (RESP_DECERR, "DECERR"))
 
 # Subject sequence: 282 tokens, then 12 appended rows across the page boundary at 288
@@ -305,7 +308,7 @@ class ErrorTrials:
             for resp, name in responses_for(rotation, position):
                 await self.trial(client, template, targets[position], resp, f"{name} on the {position} {client} beat")
 
-        # Take a clean run again after the failures
+        # Take a clean run again after the failures, with no invalidation after the last table line error
         again = await self.bench.submit(SUBJECT_RING, self.replay(template), label=f"clean run after the {client} errors")
         await self.bench.wait(jobs=[again])
         if again.record.status != Status.SUCCESS:
@@ -318,7 +321,7 @@ class ErrorTrials:
         descriptor = self.replay(template)
         region = self.regions(descriptor, client)
         kind = "write" if region.port == "w" else "read"
-        error = self.env.mem.inject_error(target.address, LINE_BYTES, read=kind == "read", write=kind == "write", port=region.port, ids=region.ids, bursts=1, resp=resp)
+        error = self.env.mem.inject_error(target.address, LINE_BYTES, read=kind == "read", write=kind == "write", port=region.port, ids=region.ids, bursts=1, resp=resp, fill=ERROR_FILL)
         delays = [self.env.mem.add_delay(start, end - start, SLOW_CYCLES, read=kind == "read", write=kind == "write") for start, end in slow]
         self.bench.host.irq_seen = 0
         other = await self.bystander(label, target.position)
@@ -365,7 +368,7 @@ class ErrorTrials:
                 failing.record_tag = 0
                 bench.jobs[failing.key] = failing
                 failing.result = bench.engine.unreadable(SUBJECT_RING, failing.index)
-                error = self.env.mem.inject_error(address, DESCRIPTOR_BYTES, write=False, port="r0", ids={CONTROL_READ_ID}, bursts=1, resp=resp)
+                error = self.env.mem.inject_error(address, DESCRIPTOR_BYTES, write=False, port="r0", ids={CONTROL_READ_ID}, bursts=1, resp=resp, fill=ERROR_FILL)
                 since = self.env.cycle
                 await host.doorbell(SUBJECT_RING)
                 await bench.wait(jobs=jobs + ([other] if other is not None else []))
@@ -415,7 +418,7 @@ class ErrorTrials:
             target = targets[position]
             for resp, name in responses_for(rotation, position):
                 label = f"{name} on the {position} {client} beat"
-                error = self.env.mem.inject_error(target.address, LINE_BYTES, read=kind == "read", write=kind == "write", port=region.port, ids=region.ids, bursts=1, resp=resp)
+                error = self.env.mem.inject_error(target.address, LINE_BYTES, read=kind == "read", write=kind == "write", port=region.port, ids=region.ids, bursts=1, resp=resp, fill=ERROR_FILL)
                 self.bench.host.irq_seen = 0
                 other = await self.bystander(label, position)
                 job = await bench.submit(SUBJECT_RING, self.replay(template), label=label)

@@ -188,6 +188,7 @@ class ErrorRange:
     bursts: int | None = None
     hits: int = 0
     resp: int = RESP_SLVERR
+    fill: int | None = None
 
     def applies(self, port, kind, ident):
         if self.port is not None and self.port != port:
@@ -471,16 +472,20 @@ class AxiReadPort(_Port):
         self._active = burst
         txn = burst.txn
         address = (txn.addr & ~BEAT_MASK) + burst.beat * BEAT_BYTES
-        resp = self.system.error_at(self.name, "read", address, address + BEAT_BYTES, txn.id)
-        resp = resp or next((entry.resp for entry in txn.failing if entry.start < address + BEAT_BYTES and address < entry.end), RESP_OKAY)
-        if resp != RESP_OKAY:
+        entry = self.system.error_entry(self.name, "read", address, address + BEAT_BYTES, txn.id)
+        entry = entry or next((counted for counted in txn.failing if counted.start < address + BEAT_BYTES and address < counted.end), None)
+        resp = RESP_OKAY if entry is None else entry.resp
+        data = self.system.memory.read_beat(address)
+        if entry is not None:
             txn.resp = resp
             txn.error_beats.append((burst.beat, cycle))
+            if entry.fill is not None:
+                data = int.from_bytes(bytes([entry.fill]) * BEAT_BYTES, "little")
         self._rvalid_out = 1
         self._beat_out = burst
         self._set(self.rvalid, 1)
         self._set(self.rid, txn.id)
-        self._set(self.rdata, self.system.memory.read_beat(address))
+        self._set(self.rdata, data)
         self._set(self.rresp, resp)
         self._set(self.rlast, int(burst.beat == txn.length - 1))
 
@@ -829,14 +834,15 @@ class AxiMemorySystem:
         self.w.hold_w_ids.clear()
         self.w.hold_b_ids.clear()
 
-    def inject_error(self, start, length, read=True, write=True, port=None, ids=None, bursts=None, resp=RESP_SLVERR):
+    def inject_error(self, start, length, read=True, write=True, port=None, ids=None, bursts=None, resp=RESP_SLVERR, fill=None):
         """Answer SLVERR, or resp, for every beat that touches [start, start + length).
 
         ids limits the error to bursts of those IDs. With bursts set, only that many
         bursts fail, the first ones accepted after this call, and then the range is spent.
         A read burst fails only on the beats that touch the range, a write burst as a whole.
+        With fill set, a failing read beat carries that byte value in every byte instead of the memory's data.
         """
-        entry = ErrorRange(start, start + length, read, write, port, None if ids is None else frozenset(ids), bursts, resp=resp)
+        entry = ErrorRange(start, start + length, read, write, port, None if ids is None else frozenset(ids), bursts, resp=resp, fill=fill)
         self.errors.append(entry)
         return entry
 
@@ -858,14 +864,19 @@ class AxiMemorySystem:
         if entry in self.errors:
             self.errors.remove(entry)
 
-    def error_at(self, port, kind, start, end, ident=None):
-        """Response of the first uncounted range that fails this access, or 0 (OKAY, false) when none does."""
+    def error_entry(self, port, kind, start, end, ident=None):
+        """The first uncounted range that fails this access, or None."""
         for entry in self.errors:
             if entry.bursts is not None or not entry.applies(port, kind, ident):
                 continue
             if start < entry.end and entry.start < end:
-                return entry.resp
-        return RESP_OKAY
+                return entry
+        return None
+
+    def error_at(self, port, kind, start, end, ident=None):
+        """Response of the first uncounted range that fails this access, or 0 (OKAY, false) when none does."""
+        entry = self.error_entry(port, kind, start, end, ident)
+        return RESP_OKAY if entry is None else entry.resp
 
     def free_range(self, start, length, since, label, ignore=()):
         """Fail on any read of [start, start + length) accepted after cycle since, or still returning data then.
