@@ -685,7 +685,7 @@ async def channel_holds(dut):
     )
     every = []
     for number, (channel, ready, setting, value) in enumerate(holds):
-        jobs = await mixed_jobs(bench, rng, timing_sequences(bench, rng, 30 + 10 * number), f"{channel} held")
+        jobs = await mixed_jobs(bench, rng, timing_sequences(bench, rng, 30 + 10 * number, tokens=64, count=2), f"{channel} held")
         during = await hold_channel(env, bench, channel, ready, setting, value)
         if during:
             problems.append(f"{during} {channel} handshakes while the channel was held")
