@@ -10,6 +10,7 @@ import pytest
 from cocotb.triggers import ReadOnly, RisingEdge
 from helpers_ext import final_check, head_dim_for_build, poll_until, record_write, start_bench
 
+from sk_model.engine import Access
 from sk_tb.axi_mem import RESP_DECERR, RESP_OKAY, RESP_SLVERR, ReadPortConfig, WritePortConfig
 from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, OUTPUT_WRITE_ID, RECORD_WRITE_ID
 from sk_tb.host import (
@@ -20,6 +21,7 @@ from sk_tb.host import (
     RECORD_BYTES,
     REG_ERR_INFO,
     REG_ERR_TAG,
+    CompressDescriptor,
     CopyDescriptor,
     InvalidateDescriptor,
     SlotConfig,
@@ -393,14 +395,17 @@ class ErrorTrials:
                 print(f"{label}: {statuses}, {self.summary(other)}", flush=True)
 
     async def copy_client(self, client, rotation):
-        """Fail a copy read or copy write of a whole page, beside the bystander."""
+        """Fail a copy or compress read or write of a whole page, beside the bystander."""
         bench = self.bench
         lines = self.config.plane_bytes() // LINE_BYTES
         source = self.subject.entries[2].page
         target_frame = bench.host.pages.alloc()
-        template = CopyDescriptor(tag=0, src_page=source, dst_page=target_frame, k_lines=lines, v_lines=lines)
+        if client.startswith("compress"):
+            template = CompressDescriptor(tag=0, slot=0, generation=bench.host.generations[0], src_page=source, dst_page=target_frame)
+        else:
+            template = CopyDescriptor(tag=0, src_page=source, dst_page=target_frame, k_lines=lines, v_lines=lines)
         pages = bench.host.pages
-        if client == "copy source":
+        if client.endswith("source"):
             start = pages.frame_address(source)
             region = Region("r1", frozenset({COPY_READ_ID}), [(start, start + (1 << pages.frame_shift))])
         else:
@@ -423,6 +428,10 @@ class ErrorTrials:
                 other = await self.bystander(label, position)
                 job = await bench.submit(SUBJECT_RING, self.replay(template), label=label)
                 job.result = job.result.restated(Status.BUS_ERROR)
+
+                # Take both raw destination planes as unspecified, because a compress of the fill data falls back to raw planes
+                plane_bytes = self.config.plane_bytes()
+                job.result.unspecified += [Access(pages.plane_address(target_frame, plane), plane_bytes, "write", False) for plane in (0, 1)]
                 await bench.wait(jobs=[job] + ([other] if other is not None else []))
                 self.env.mem.remove_error(error)
                 hit = self.check_position(label, target, self.failed_bursts(region, job.submitted), resp)
@@ -536,11 +545,11 @@ async def errors_with_slow_bursts_in_flight(dut):
 
 
 @cocotb.test()
-async def copy_errors(dut):
+async def copy_and_compress_errors(dut):
     env, bench, trials = await start_trials(dut, 304)
-    for rotation, client in enumerate(("copy source", "copy destination")):
+    for rotation, client in enumerate(("copy source", "copy destination", "compress source", "compress destination")):
         await trials.copy_client(client, rotation)
-    final_check(bench, trials.problems, "copy errors")
+    final_check(bench, trials.problems, "copy and compress errors")
     await env.finish()
 
 
