@@ -588,12 +588,12 @@ async def record_write_errors(dut):
 # Timing
 
 
-async def mixed_jobs(bench, rng, sequences, label, qtok=2):
+async def mixed_jobs(bench, rng, sequences, label):
     """A decode and an appending step on the ring of every sequence, and a copy on ring 3."""
     jobs = []
     config = bench.host.slots[0]
     for queue, seq in enumerate(sequences):
-        jobs.append(await bench.submit(queue, bench.attention(seq, 0, rng, qtok=qtok, start=0, end=seq.length), label=f"{label}: ring {queue} decode"))
+        jobs.append(await bench.submit(queue, bench.attention(seq, 0, rng, qtok=2, start=0, end=seq.length), label=f"{label}: ring {queue} decode"))
         jobs.append(await bench.submit(queue, bench.appending(seq, 0, rng, 3), label=f"{label}: ring {queue} appending step"))
     lines = config.plane_bytes() // LINE_BYTES
     copy = CopyDescriptor(tag=bench.host.take_tag(), src_page=sequences[0].entries[0].page, dst_page=bench.host.pages.alloc(), k_lines=lines, v_lines=lines)
@@ -612,7 +612,7 @@ def timing_sequences(bench, rng, first, tokens=96, count=4):
 
 
 def records_after_writes(bench, jobs, problems):
-    """Every attention record follows the responses of the job's output, LSE and append writes."""
+    """Every attention record follows the responses of the job's output and LSE writes."""
     config = bench.host.slots[0]
     for job in jobs:
         descriptor = job.descriptor
