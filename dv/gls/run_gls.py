@@ -223,7 +223,7 @@ def run_reset(vvp, out, config, reset_cycles, check_cycles, limit):
     return peak
 
 
-def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit):
+def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit, ram_random=False):
     """Run one top-level cocotb case on the netlist in Icarus; the expected values come from the reference model."""
     import cocotb_tools.runner as cocotb_runner
     from cocotb_tools.check_results import get_results
@@ -266,7 +266,7 @@ def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit):
     results = test_dir / "results.xml"
     results.unlink(missing_ok=True)
     sim_log = test_dir / "sim.log"
-    plusargs = [f"+sk_seed={seed}", "+sk_x_start=1", *config.plusargs()]
+    plusargs = [f"+sk_seed={seed}", "+sk_x_start=1", *config.plusargs(), *(["+sk_ram_random"] if ram_random else [])]
     log(f"running {test_module}.{testcase} on the netlist, seed {seed}, log in {sim_log}")
     started = time.monotonic()
     status = 0
@@ -357,6 +357,7 @@ def main():
     parser.add_argument("--seed", default=1, type=int)
     parser.add_argument("--timeout", default=5400, type=int, help="seconds of the top-level case")
     parser.add_argument("--memory-limit", default=6.0, type=float, help="GB a simulator may use")
+    parser.add_argument("--ram-random", action="store_true", help="start the case with random RAM words instead of X")
     args = parser.parse_args()
 
     for tool in ("iverilog", "vvp"):
@@ -386,7 +387,7 @@ def main():
             test_module, _, testcase = args.case.partition(".")
             if args.case_netlist == "cone":
                 cone = cone or control_cone(netlist, out, limit)
-            peaks.append(run_test(cone if args.case_netlist == "cone" else netlist, out, config, test_module, testcase, args.seed, args.timeout, limit))
+            peaks.append(run_test(cone if args.case_netlist == "cone" else netlist, out, config, test_module, testcase, args.seed, args.timeout, limit, args.ram_random))
     except GlsError as error:
         print(f"gls: FAILED, {error}", flush=True)
         raise SystemExit(1) from None

@@ -21,6 +21,16 @@ module sk_gls_ram_sp #(
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   integer word;
 
+  // Fill the array with random words on request, as a powered-up SRAM holds
+  integer bit_index;
+  initial begin
+    if ($test$plusargs("sk_ram_random")) begin
+      for (word = 0; word < DEPTH; word = word + 1)
+        for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1)
+          mem[word][bit_index] = $random;
+    end
+  end
+
   always @(posedge clk) begin
     if (ce_in === 1'b1 && ^{we_in, addr_in} !== 1'bx) begin
       if (we_in) mem[addr_in] <= wd_in;
@@ -53,6 +63,16 @@ module sk_gls_regfile #(
 );
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   integer word;
+
+  // Fill the array with random words on request, as a powered-up SRAM holds
+  integer bit_index;
+  initial begin
+    if ($test$plusargs("sk_ram_random")) begin
+      for (word = 0; word < DEPTH; word = word + 1)
+        for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1)
+          mem[word][bit_index] = $random;
+    end
+  end
 
   always @(posedge wclk) begin
     if (wen_in === 1'b1 && ^waddr_in !== 1'bx)
