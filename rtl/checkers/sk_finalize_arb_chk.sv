@@ -161,6 +161,7 @@ module sk_finalize_arb_chk
   else $error("more bursts open than the checker tracks");
 
   // Responses never outnumber bursts, per client
+  // The counts wrap, so their difference is compared rather than the counts themselves.
   logic [15:0] issued  [WR_CLIENTS];
   logic [15:0] answered[WR_CLIENTS];
 
@@ -184,7 +185,7 @@ module sk_finalize_arb_chk
 
   for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_count
     assert_b_count :
-    assert property (client_b_valid[client] |-> answered[client] < issued[client])
+    assert property (client_b_valid[client] |-> 16'(issued[client] - answered[client]) != '0)
     else $error("more write responses than bursts for a client");
   end
 

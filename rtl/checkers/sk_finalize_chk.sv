@@ -76,7 +76,7 @@ module sk_finalize_chk
   else $error("second done token before the context was released");
 
   assert_events_follow_jobs :
-  assert property (ev_valid |-> events_out < jobs_in)
+  assert property (ev_valid |-> 16'(jobs_in - events_out) != '0)
   else $error("output event without a job");
 
   assert_event_kind :
