@@ -210,12 +210,12 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) \
 	  $(if $(MUTANT_BUDGET),--budget $(MUTANT_BUDGET),--top)
 
-# Random mix seeds outside CI, then the count of passing and failing seeds
+# Random mix seeds and the slot generation wrap outside CI, then the count of passing and failing items
 regress:
 	@mkdir -p $(BUILD)/regress
 	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-2} \
 	  SK_REGRESS_SEEDS=$(SEEDS) SK_REGRESS_FIRST=$(FIRST_SEED) SK_REGRESS_BUILDS="$(REGRESS_BUILDS)" \
-	  $(PYTHON) -m pytest -q dv/tests/test_mix.py -k test_mix_regress -p no:cacheprovider -n $(REGRESS_JOBS) \
+	  $(PYTHON) -m pytest -q dv/tests/test_mix.py dv/tests/test_config_race.py -k "test_mix_regress or test_config_race_regress" -p no:cacheprovider -n $(REGRESS_JOBS) \
 	  --junitxml=$(BUILD)/regress/junit.xml || true
 	@$(PYTHON) -c "import sys, xml.etree.ElementTree as tree; \
 	cases = tree.parse('$(BUILD)/regress/junit.xml').getroot().iter('testcase'); \
