@@ -197,12 +197,15 @@ def outcome_problems(bench, watch, job, earliest=None):
     """Check the job's status against the generations its slot held while the job could be dispatched.
 
     The job is dispatched after its descriptor arrived (and after earliest, where an ordering rule
-    holds it back) and before its record write and its first Q read.
+    holds it back), never while CTRL.ENABLE is clear, and before its record write and its first Q read.
     """
     slot = job.descriptor.slot
     generation = job.descriptor.generation
     arrival, _ = descriptor_arrival(bench, job)
     first = max(arrival, earliest or 0)
+    for cleared, enabled in watch.enable_intervals(bench.env.cycle):
+        if cleared + MARGIN <= first < enabled:
+            first = enabled
     last = record_write(bench, job).issue_cycle
     q_addr = getattr(job.descriptor, "q_addr", None)
     reads = bench.reads_of(q_addr, 64, ids={CONTROL_READ_ID}) if q_addr is not None else []
@@ -936,7 +939,7 @@ async def enable_toggles(dut):
                 placed.append(job)
         for queue in (0, 1, 2):
             await bench.host.doorbell(queue)
-        target = env.cycle + STEADY_LATENCY + int(rng.integers(0, 40))
+        target = env.cycle + STEADY_LATENCY + int(rng.integers(-40, 40))
         if offset < 0:
             cleared = await write_at(env, watch, REG_CTRL, 0, target)
             await write_at(env, watch, slot_register(6, SLOT_COMMIT), 1, cleared - offset)
@@ -991,30 +994,32 @@ async def commit_cycle_sweep(dut):
     jobs = []
     pattern = []
 
-    # Commit one cycle later each round against two jobs, one naming each side of the commit
+    # Commit one cycle later each round against two jobs, one naming each side of the commit, and a compress that may be running
     for offset in COMMIT_OFFSETS:
-        await refresh_heads(bench, (0, 1))
+        await refresh_heads(bench, (0, 1, 2))
         current = bench.host.generations[3]
         following = (current + 1) & GENERATION_MASK
         await write_shadow(bench, 3, plan.configs[following])
         ahead = bench.place(0, named_job(bench, plan, following, rng, qtok=2), label=f"sweep offset {offset} generation {following}", model=False)
         behind = bench.place(1, named_job(bench, plan, current, rng, qtok=2), label=f"sweep offset {offset} generation {current}", model=False)
-        for job in (ahead, behind):
+        compress = bench.place(2, compress_job(bench, plan, current), label=f"sweep offset {offset} compress generation {current}", model=False)
+        for job in (ahead, behind, compress):
             expect_named(bench, plan, job)
         log_start = len(env.mem.r0.log)
+        await bench.host.doorbell(2)
         await bench.host.doorbell(0)
         await bench.host.doorbell(1)
         read = await descriptor_read(bench, ahead, log_start)
         await write_at(env, watch, slot_register(3, SLOT_COMMIT), 1, read.issue_cycle + STEADY_LATENCY + offset)
         committed = watch.last(slot_register(3, SLOT_COMMIT))
         await commit_follow(bench, 3, plan.configs[following])
-        await bench.wait(jobs=[ahead, behind])
+        await bench.wait(jobs=[ahead, behind, compress])
         beat, _ = descriptor_arrival(bench, ahead)
         await bench.host.wait_idle()
-        jobs += [ahead, behind]
-        outcome = "".join("S" if job.record.status == Status.SUCCESS else "T" for job in (ahead, behind))
+        jobs += [ahead, behind, compress]
+        outcome = "".join("S" if job.record.status == Status.SUCCESS else "T" for job in (ahead, behind, compress))
         pattern.append(f"{committed - beat:+d}:{outcome}")
-    print(f"sweep: commit cycle after the descriptor beat and outcome of the jobs naming the next and the current generation (S success, T stale): {' '.join(pattern)}", flush=True)
+    print(f"sweep: commit cycle after the descriptor beat and outcome of the jobs naming the next and the current generation and of the compress (S success, T stale): {' '.join(pattern)}", flush=True)
     problems = check_outcomes(bench, watch, jobs, "sweep")
     final_check(bench, problems, "commit swept over the dispatch cycle")
     watch.stop()
