@@ -18,8 +18,12 @@ from sk_tb.host import (
     DESCRIPTOR_BYTES,
     HEAD_DIM_CODES,
     REG_CRING_HEAD,
+    REG_COUNTER_CLEAR,
     REG_CRING_TAIL,
     REG_CTRL,
+    REG_CYCLES,
+    REG_ERR_INFO,
+    REG_ERR_TAG,
     RING_COUNT,
     RING_CTRL_PAUSE,
     RING_TAIL,
@@ -884,6 +888,10 @@ async def enable_toggles(dut):
     ctrl_writes = 0
     problems = []
 
+    # Clear the counters, so that CYCLES can be held against the ENABLE intervals at the end
+    await env.apb.write(REG_COUNTER_CLEAR, 1)
+    counting_from = watch.last(REG_COUNTER_CLEAR)
+
     # Announce a stale job and an unknown opcode while ENABLE is clear; neither may complete before ENABLE is set
     await env.apb.write(REG_CTRL, 0)
     held = []
@@ -903,6 +911,14 @@ async def enable_toggles(dut):
         issued = record_write(bench, job).issue_cycle
         if issued <= enabled:
             problems.append(f"{job.label}: record written at cycle {issued}, before ENABLE was set at cycle {enabled}")
+
+    # Check that ERR_INFO and ERR_TAG name the last of the rejected records
+    last = max(held, key=lambda job: job.record.slot_index)
+    info = await env.apb.read(REG_ERR_INFO) & 0x3FF
+    tag = await env.apb.read(REG_ERR_TAG) & 0xFFFF
+    want = last.result.record.status | last.queue << 8
+    if info != want or tag != last.tag:
+        problems.append(f"ERR_INFO 0x{info:03x} and ERR_TAG {tag} after the rejected records, expected 0x{want:03x} and {last.tag} of {last.label}")
     print(f"enable: {len(held)} rejected descriptors held for {HOLD_CYCLES} cycles with ENABLE clear, records after it was set", flush=True)
 
     # Clear and set ENABLE around a doorbell, before and after it
@@ -976,6 +992,16 @@ async def enable_toggles(dut):
         q_read = bench.query_read(job).issue_cycle
         actual, _ = descriptor_arrival(bench, job)
         print(f"enable: descriptor data at {actual}, ENABLE cleared at {cleared - actual:+d} and set at {enabled - actual:+d}, Q read at {q_read - actual:+d} cycles", flush=True)
+
+    # Compare CYCLES with the cycles ENABLE was set, within two cycles of every CTRL write
+    counted = await env.apb.read(REG_CYCLES)
+    read_at = env.cycle
+    disabled = sum(max(0, min(enabled, read_at) - max(cleared, counting_from)) for cleared, enabled in watch.enable_intervals(read_at))
+    expected = read_at - counting_from - disabled
+    slack = 2 * len(watch.cycles(REG_CTRL)) + 4
+    print(f"enable: CYCLES reads {counted}, {expected} cycles with ENABLE set since the counters were cleared", flush=True)
+    if abs(counted - expected) > slack:
+        problems.append(f"CYCLES reads {counted}, but ENABLE was set for {expected} cycles since COUNTER_CLEAR (within {slack})")
 
     problems += check_outcomes(bench, watch, jobs, "enable")
     problems += enable_problems(bench, watch, jobs)
