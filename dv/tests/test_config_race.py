@@ -1052,6 +1052,58 @@ async def commit_cycle_sweep(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def double_commit_sweep(dut):
+    env, bench, watch = await start_race_bench(dut, read_config=STEADY_READS)
+    rng = np.random.default_rng(510)
+    series = layout_series()
+
+    # Generations come in pairs with one configuration, so that two COMMIT writes in a row need no shadow write between them
+    plan = SlotPlan(bench, 4, rng)
+    plan.first = 1
+    plan.add(1, series[0])
+    for step in range(len(COMMIT_OFFSETS)):
+        config = series[(step + 1) % len(series)]
+        plan.add(2 + 2 * step, config)
+        plan.add(3 + 2 * step, config)
+    await program_first(bench, [plan])
+    jobs = []
+    pattern = []
+
+    # Commit twice back to back, so that the middle generation is active for a few cycles only
+    for offset in COMMIT_OFFSETS:
+        await refresh_heads(bench, (0, 1, 2))
+        current = bench.host.generations[4]
+        middle = (current + 1) & GENERATION_MASK
+        last = (current + 2) & GENERATION_MASK
+        await write_shadow(bench, 4, plan.configs[middle])
+        placed = []
+        for queue, generation in ((0, middle), (1, last), (2, current)):
+            job = bench.place(queue, named_job(bench, plan, generation, rng, qtok=2), label=f"double offset {offset} q{queue} generation {generation}", model=False)
+            expect_named(bench, plan, job)
+            placed.append(job)
+        log_start = len(env.mem.r0.log)
+        for queue in (2, 0, 1):
+            await bench.host.doorbell(queue)
+        read = await descriptor_read(bench, placed[0], log_start)
+        await write_at(env, watch, slot_register(4, SLOT_COMMIT), 1, read.issue_cycle + STEADY_LATENCY + offset)
+        await env.apb.write(slot_register(4, SLOT_COMMIT), 1)
+        first, second = watch.commits(4)[-2:]
+        await commit_follow(bench, 4, plan.configs[middle])
+        await commit_follow(bench, 4, plan.configs[last])
+        await bench.wait(jobs=placed)
+        beat, _ = descriptor_arrival(bench, placed[0])
+        await bench.host.wait_idle()
+        jobs += placed
+        outcome = "".join("S" if job.record.status == Status.SUCCESS else "T" for job in placed)
+        pattern.append(f"{first - beat:+d}/{second - beat:+d}:{outcome}")
+    print(f"double: commit cycles after the descriptor beat and outcome of the jobs naming the middle, the last and the first generation (S success, T stale): {' '.join(pattern)}", flush=True)
+    problems = check_outcomes(bench, watch, jobs, "double")
+    final_check(bench, problems, "two commits in a row swept over the dispatch cycle")
+    watch.stop()
+    await env.finish()
+
+
 async def commit_follow(bench, slot, config):
     """Follow a COMMIT already written on the bus in the host and the model."""
     bench.host.slots[slot] = config
