@@ -534,7 +534,7 @@ async def commit_under_running_job(dut):
         compress_following = (compress_current + 1) & GENERATION_MASK
         await write_shadow(bench, 5, compress_plan.configs[compress_following])
 
-        # An appending job over the whole sequence, then on rings 0 and 1 a job of the same sequence and one of the next layout behind it
+        # Place an appending job over the whole sequence, then on rings 0 and 1 a job of the same sequence and one of the next layout behind it
         host = bench.host
         await refresh_heads(bench)
         seq = plan.sequence(current)
@@ -575,7 +575,7 @@ async def commit_under_running_job(dut):
         await commit(bench, 5, compress_plan.configs[compress_following])
         await bench.wait(jobs=[running, *held, *free])
 
-        # Jobs behind the appending job are dispatched only after its last append B
+        # Check that the commit came before the last append B, which the jobs behind the appending job wait for
         appends = bench.append_writes(seq, qpos0, 2)
         last_b = max((txn.done_cycle for txn in appends if txn.done_cycle is not None), default=None)
         if last_b is None or last_b <= commit_cycle:
@@ -589,7 +589,7 @@ async def commit_under_running_job(dut):
             problems.append(f"{running.label} was dispatched before the commit but completed with {running.record.status_name}")
         jobs += [running, *held, *free]
 
-        # The held jobs take the new generations alone
+        # Check the held jobs against the new generations alone
         for job in held:
             want = Status.SUCCESS if job.descriptor.generation == bench.host.generations[job.descriptor.slot] else Status.STALE_SLOT
             if job.record is not None and job.record.status != want:
@@ -670,12 +670,12 @@ async def commit_behind_full_completion_ring(dut):
             await commit(bench, plan.slot, plan.configs[following[plan.slot]])
         committed = watch.last(slot_register(5, SLOT_COMMIT))
 
-        # A job that HEAD has not passed after the commits was not dispatched before them; a rejected job reads no Q, so HEAD decides
+        # Count as waiting every job that HEAD has not passed after the commits. A rejected job reads no Q, so HEAD decides.
         waiting = [job for job in round_jobs if not await bench.dispatched(job)]
         fetched = sum(1 for job in waiting if descriptor_fetched(bench, job, committed))
         await env.cycles(int(rng.integers(0, 200)))
 
-        # Take the records again; the waiting jobs are dispatched only now
+        # Take the records again, so that the waiting jobs are dispatched only now
         bench.host.record_budget = None
         await bench.collect()
         freed = min(cycle for cycle in watch.cycles(REG_CRING_HEAD) if cycle > committed)
@@ -804,7 +804,7 @@ async def generation_wrap(dut):
         if job.record.status != want:
             problems.append(f"{job.label}: {job.record.status_name}, expected {Status(want).name} after the wrap")
 
-    # After the wrap, 0 runs with the new configuration and 0xFFFF is stale
+    # Check that after the wrap 0 runs with the new configuration and 0xFFFF is stale
     await write_shadow(bench, slot, configs[2])
     after = []
     for generation in (0, last):
