@@ -210,18 +210,19 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) \
 	  $(if $(MUTANT_BUDGET),--budget $(MUTANT_BUDGET),--top)
 
-# Random mix seeds and the slot generation wrap outside CI, then the count of passing and failing items
+# Regression items outside CI: random mix seeds and the long cases of the other top-level files,
+# which are collected only when SK_REGRESS_SEEDS is set. Then the count of passing and failing items.
 regress:
 	@mkdir -p $(BUILD)/regress
 	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-2} \
 	  SK_REGRESS_SEEDS=$(SEEDS) SK_REGRESS_FIRST=$(FIRST_SEED) SK_REGRESS_BUILDS="$(REGRESS_BUILDS)" \
-	  $(PYTHON) -m pytest -q dv/tests/test_mix.py dv/tests/test_config_race.py -k "test_mix_regress or test_config_race_regress" -p no:cacheprovider -n $(REGRESS_JOBS) \
+	  $(PYTHON) -m pytest -q dv/tests -k "_regress$(if $(REGRESS_SELECT), and ($(REGRESS_SELECT)))" -p no:cacheprovider -n $(REGRESS_JOBS) \
 	  --junitxml=$(BUILD)/regress/junit.xml || true
 	@$(PYTHON) -c "import sys, xml.etree.ElementTree as tree; \
 	cases = tree.parse('$(BUILD)/regress/junit.xml').getroot().iter('testcase'); \
 	results = [(case.get('name'), case.find('failure') is None and case.find('error') is None and case.find('skipped') is None) for case in cases]; \
 	failed = [name for name, ok in results if not ok]; \
-	print(f'regress: {len(results) - len(failed)} seeds passed, {len(failed)} failed'); \
+	print(f'regress: {len(results) - len(failed)} items passed, {len(failed)} failed'); \
 	[print(f'regress: failed {name}') for name in failed]; \
 	sys.exit(1 if failed or not results else 0)"
 

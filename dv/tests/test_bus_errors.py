@@ -799,5 +799,5 @@ if int(os.environ.get("SK_REGRESS_SEEDS", "0")):
 
     @pytest.mark.sim
     @pytest.mark.parametrize("config, case", [case for case in sim_cases(__file__) if case.values[1].endswith("errors")])
-    def test_bus_errors_cross(config, case):
+    def test_bus_errors_cross_regress(config, case):
         run_cocotb("test_bus_errors", config, testcase=case, plusargs=["+sk_bus_cross=1"])
