@@ -3,9 +3,10 @@
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import TrackedBench, final_check, head_dim_for_build, service_until, start_bench
+from helpers_ext import WIDEST, TrackedBench, final_check, head_dim_for_build, service_until, start_bench
 from sk_model import codec
 
+from sk_tb.axi_mem import ReadPortConfig
 from sk_tb.bench import KV_READ_IDS
 from sk_tb.env import TopEnv
 from sk_tb.host import (
@@ -18,6 +19,7 @@ from sk_tb.host import (
     E4M3,
     bits_f32,
     f32_bits,
+    frame_shift_for,
     to_bf16_bits,
 )
 from sk_tb.runner import run_cocotb, sim_cases
@@ -115,6 +117,18 @@ def escape_stream(plane):
     """A stream that codes every element with the 24-bit escape, whatever the Rice parameter."""
     mapped, raw = split_plane(plane)
     return pack_stream((0xFF << 16) | (mapped << 8) | raw, np.full(mapped.shape, ESCAPE_BITS))
+
+
+def mixed_stream(plane, escape_lanes):
+    """Escape codes in the given lanes and canonical codes in the others, so that lanes take words at very different rates."""
+    mapped, raw = split_plane(plane)
+    parameters = rice_parameters(mapped)
+    quotient = mapped >> parameters
+    escape = (quotient >= 8) | np.isin(np.arange(LANES), escape_lanes)[None, :]
+    rice = (((1 << np.minimum(quotient, 8)) - 1) << (parameters + 1)) | (mapped & ((1 << parameters) - 1))
+    codes = np.where(escape, (0xFF << 8) | mapped, rice)
+    lengths = np.where(escape, 16, np.minimum(quotient, 8) + 1 + parameters)
+    return pack_stream((codes << 8) | raw, lengths + 8)
 
 
 def rice_stream(plane, tail="0"):
@@ -259,6 +273,10 @@ async def compress_blocks(bench, seq, slot, blocks, queue=0):
     work = []
     for block in blocks:
         target = bench.host.pages.alloc()
+
+        # Mark the target frame so that padding and stray bytes show
+        start = bench.host.pages.frame_address(target)
+        bench.host.memory.write(start, bytes([0xA5]) * (1 << bench.host.pages.frame_shift))
         descriptor = CompressDescriptor(tag=bench.host.take_tag(), slot=slot, generation=bench.host.generations[slot], src_page=seq.entries[block].page, dst_page=target)
         job = await bench.submit(queue, descriptor, label=f"compress of sequence {seq.sequence} block {block}")
         work.append((block, target, job))
@@ -368,11 +386,20 @@ async def rice_parameter_limits(dut):
         for stream, plane in ((k_ones, k_plane), (v_ones, v_plane)):
             assert np.array_equal(codec.decode_plane(stream, plane.size), plane.ravel()), f"{kind}: the model decodes the stream with trailing ones to other elements"
 
+        # Escapes in every fourth lane of K and in the upper half of V
+        k_mixed, v_mixed = mixed_stream(k_plane, range(0, LANES, 4)), mixed_stream(v_plane, range(LANES // 2, LANES))
+        for stream, plane in ((k_mixed, k_plane), (v_mixed, v_plane)):
+            assert np.array_equal(codec.decode_plane(stream, plane.size), plane.ravel()), f"{kind}: the model decodes the mixed stream to other elements"
+        mixed_lines = (len(k_mixed) // LINE_BYTES, len(v_mixed) // LINE_BYTES)
+
         variants = (
             ("exact length", k_stream, v_stream, lines, Status.SUCCESS),
             ("one line long", k_stream, v_stream, (lines[0] + 1, lines[1] + 1), Status.SUCCESS),
             ("K one line short", k_stream, v_stream, (lines[0] - 1, lines[1]), Status.DECODE_ERROR),
             ("ones after the last codes", k_ones, v_ones, lines, Status.SUCCESS),
+            ("escapes in some lanes", k_mixed, v_mixed, mixed_lines, Status.SUCCESS),
+            ("escapes in some lanes, V one line short", k_mixed, v_mixed, (mixed_lines[0], mixed_lines[1] - 1), Status.DECODE_ERROR),
+            ("V shorter than the first two words of every lane", k_stream, v_stream, (lines[0], 3), Status.DECODE_ERROR),
         )
         for label, k_data, v_data, (k_lines, v_lines), status in variants:
             number += 1
@@ -536,6 +563,69 @@ async def compress_length_boundary(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def decode_with_interleaved_reads(dut):
+    # Interleave read data across IDs, and starve the V port while the K port runs ahead
+    reads = ReadPortConfig(latency=40, latency_jitter=160, interleave=True, rvalid_gap=0.05)
+    env = TopEnv(dut, read_config=reads)
+    env.mem.r1.config = ReadPortConfig(latency=200, latency_jitter=200, interleave=True, rvalid_gap=0.3, arready_stall=0.3)
+    await env.start()
+    bench = TrackedBench(env, frame_shift=frame_shift_for([WIDEST]))
+    await bench.setup()
+    rng = np.random.default_rng(610)
+    configs = [SlotConfig(head_dim=head_dim_for_build(128), group=2, page=64), SlotConfig(head_dim=64, group=8, page=16, causal=True)]
+    for slot, config in enumerate(configs):
+        await bench.program_slot(slot, config)
+
+    for slot, config in enumerate(configs):
+        shape = (config.page, config.head_dim)
+        steps = config.page * config.head_dim // LANES
+        planes = [
+            ("escape codes", gaussian(rng, shape), gaussian(rng, shape, spread=40), escape_stream),
+            ("escapes in half the lanes", gaussian(rng, shape, spread=20), sparse_jump_plane(rng, shape, range(8, steps, 40)), lambda plane: mixed_stream(plane, range(0, LANES, 2))),
+            ("every delta zero", unit_exponent_plane(rng, shape), unit_exponent_plane(rng, shape), rice_stream),
+            ("canonical", gaussian(rng, shape), gaussian(rng, shape, spread=60), rice_stream),
+        ]
+
+        # One sequence with a block of each kind, and a copy with a short V plane
+        seq = bench.host.new_sequence(800 + slot, config)
+        broken = bench.host.new_sequence(810 + slot, config)
+        for target in (seq, broken):
+            bench.host.fill_random(target, len(planes) * config.page + 7, rng)
+        for block, (_, k_plane, v_plane, build) in enumerate(planes):
+            k_stream, v_stream = build(k_plane), build(v_plane)
+            for target, short in ((seq, 0), (broken, int(block == 2))):
+                set_block(bench, target, block, k_plane, v_plane)
+                place_streams(bench, target, block, k_stream, v_stream, None, len(v_stream) // LINE_BYTES - short)
+        say(f"D={config.head_dim} P={config.page}: {len(planes)} compressed blocks in each of two sequences")
+
+        # Overlap jobs over every block on all rings
+        qtok = min(8, 64 // config.group)
+        jobs = []
+        for round_number in range(2):
+            for queue in range(4):
+                first = int(rng.integers(0, seq.length - 1))
+                jobs.append(await bench.submit(queue, bench.attention(seq, slot, rng, qtok=1, start=first, end=seq.length), label=f"D={config.head_dim} round {round_number} ring {queue} from token {first}"))
+            failing = await bench.submit(round_number, bench.attention(broken, slot, rng, qtok=qtok, start=0, end=broken.length), label=f"D={config.head_dim} round {round_number}, V plane one line short in block 2")
+            bench.expect_status(failing, Status.DECODE_ERROR)
+        jobs.append(await bench.submit(3, bench.attention(seq, slot, rng, qtok=qtok, start=0, end=seq.length), label=f"D={config.head_dim} every block"))
+        await bench.wait()
+        say(f"D={config.head_dim} P={config.page}: {len(jobs) + 2} jobs done by cycle {env.cycle}")
+
+        # Compress the blocks back from their raw copies under the same timing
+        source = bench.host.new_sequence(820 + slot, config)
+        bench.host.fill_random(source, len(planes) * config.page, rng)
+        for block, (_, k_plane, v_plane, _) in enumerate(planes):
+            set_block(bench, source, block, k_plane, v_plane)
+        work = await compress_blocks(bench, source, slot, range(len(planes)), queue=slot)
+        await take_into_use(bench, source, work, queue=slot)
+        await bench.submit(slot, bench.attention(source, slot, rng, qtok=qtok, start=0, end=source.length), label=f"D={config.head_dim} compressed by the engine")
+        await bench.wait()
+        say(f"D={config.head_dim} P={config.page}: compress and decode done by cycle {env.cycle}")
+    final_check(bench, [], "decode with interleaved reads")
+    await env.finish()
+
+
 # Arithmetic limits
 
 
@@ -655,12 +745,22 @@ async def score_overflow(dut):
 
     # Tokens 2 and 6 overflow any product with a large query, tokens 20 to 35 hold the largest V
     seq = bench.host.new_sequence(700, configs[0])
-    bench.host.fill_random(seq, 48, rng)
+    bench.host.fill_random(seq, 64, rng)
     seq.k_bits[2] = to_bf16_bits(np.full(head_dim, 2.0**100))
     seq.k_bits[6] = to_bf16_bits(np.full(head_dim, -(2.0**100)))
     seq.v_bits[20:36] = 0x7F7F
     seq.v_bits[20:36, 1::2] = 0xFF7F
-    store_rows(bench, seq, [2, 6, *range(20, 36)])
+
+    # Tokens 48 to 63 hold V columns whose equal-weight mean flushes, stays normal or cancels
+    seq.v_bits[48:64, 0] = 0x8080
+    seq.v_bits[48, 0] = 0x0000
+    seq.v_bits[48:64, 1] = 0x8080
+    seq.v_bits[48:64, 2] = 0x0080
+    seq.v_bits[48, 2] = 0x8000
+    seq.v_bits[48:64, 3] = np.resize(np.array([0x3F80, 0xBF80], dtype=np.uint16), 16)
+    seq.v_bits[48:64, 4] = 0x8000
+    store_rows(bench, seq, [2, 6, *range(20, 36), *range(48, 64)])
+    tiny_columns = np.array([0x8000, 0x8080, 0x0000, 0x0000, 0x0000], dtype=np.uint16)
 
     def query(kind):
         base = rng.standard_normal((4, head_dim))
@@ -674,7 +774,7 @@ async def score_overflow(dut):
     for slot, config in enumerate(configs[:4]):
         name = f"score factor {config.score_scale:.3g}"
         for kind in ("normal", "large"):
-            for start, end, what in ((0, 16, "overflowing tokens"), (6, 7, "only the negative token"), (16, 48, "largest V"), (20, 21, "one largest V")):
+            for start, end, what in ((0, 16, "overflowing tokens"), (6, 7, "only the negative token"), (16, 48, "largest V"), (20, 21, "one largest V"), (48, 64, "smallest V")):
                 descriptor = bench.host.attention_job(seq, slot, query(kind), start, end, end - 1)
                 jobs.append((await bench.submit(slot, descriptor, label=f"{name}, {kind} queries, {what}"), kind))
 
@@ -705,6 +805,11 @@ async def score_overflow(dut):
             for row in range(4):
                 if not np.array_equal(out[row], seq.v_bits[20]):
                     problems.append(f"{job.label}: row {row} outputs {[hex(value) for value in out[row][:2]]}, expected the V row {[hex(value) for value in seq.v_bits[20][:2]]}")
+        if (descriptor.start, descriptor.end) == (48, 64) and config.score_scale == 0.0:
+            # Equal weights of 1.0 and a sum of 16, whose reciprocal is exact
+            for row in range(4):
+                if not np.array_equal(out[row, : tiny_columns.size], tiny_columns):
+                    problems.append(f"{job.label}: row {row} starts {[hex(value) for value in out[row, : tiny_columns.size]]}, expected {[hex(value) for value in tiny_columns]}")
         if (descriptor.start, descriptor.end) == (16, 48) and config.score_scale == 0.0:
             # Equal weights over the largest values overflow O in every column
             column_inf = np.where(seq.v_bits[20] >> 15, 0xFF80, 0x7F80)
@@ -904,11 +1009,18 @@ async def masked_row_lse(dut):
 
     positive = to_bf16_bits(np.abs(rng.standard_normal((64, head_dim))) + 0.5)
     huge = to_bf16_bits(np.full((64, head_dim), 2.0**120))
+
+    # NaN and infinity in rows that no token reaches, and in rows 40 to 47 that see tokens
+    special = positive.copy()
+    special[0:8, 3] = 0x7FC0
+    special[8:16, 5] = 0x7F80
+    special[16:24, 7] = 0xFF80
+    special[40:48, 1] = 0xFFC0
     cases = [
         # (sequence, slot, query, start, end, qpos0, rows masked by the rules)
-        (seq, 0, positive, 37, 37, 20, ALL_ROWS, "empty range inside a block"),
+        (seq, 0, special, 37, 37, 20, ALL_ROWS, "empty range inside a block, NaN and infinite queries"),
         (lonely, 0, positive, 32, 32, 0, ALL_ROWS, "empty range past the compressed blocks"),
-        (seq, 0, positive, 20, 40, 12, FIRST_EIGHT_TOKENS, "causal rows before the range"),
+        (seq, 0, special, 20, 40, 12, FIRST_EIGHT_TOKENS, "causal rows before the range, NaN and infinite queries"),
         (seq, 1, positive, 0, 64, 40, FIRST_EIGHT_TOKENS, "window over minus-infinity scores"),
         (seq, 0, positive, 32, 48, 47, ALL_ROWS, "every contributing score minus infinity"),
         (lonely, 0, positive, 0, 32, 3, 0, "compressed pages, causal start"),
