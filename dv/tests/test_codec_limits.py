@@ -551,6 +551,14 @@ async def compress_length_boundary(dut):
             problems.append(f"{label}: format {record.result_format}, the length rule gives {int(wanted)}")
         if record.result_format == PageFormat.BF16 and (record.k_lines, record.v_lines) != (raw_lines, raw_lines):
             problems.append(f"{label}: raw fallback reports {record.k_lines} and {record.v_lines} lines, expected {raw_lines}")
+
+    # Compress the same pages through an FP8 slot of the same shape, which still reads BF16 planes
+    await bench.program_slot(1, SlotConfig(head_dim=config.head_dim, group=4, page=config.page, fp8=True))
+    again = await compress_blocks(bench, seq, 1, (1, 4))
+    for (block, _, first), (_, _, second) in zip([work[1], work[4]], again):
+        fields = [(job.record.result_format, job.record.k_lines, job.record.v_lines) for job in (first, second)]
+        if fields[0] != fields[1]:
+            problems.append(f"block {block}: the FP8 slot's compress reports {fields[1]}, the BF16 slot's {fields[0]}")
     await take_into_use(bench, seq, work, queue=1)
 
     # Decode every page, alone and together
@@ -559,6 +567,23 @@ async def compress_length_boundary(dut):
     await bench.submit(0, bench.attention(seq, 0, rng, qtok=16, start=1, end=seq.length), label="every block")
     await bench.wait()
     say(f"attention over the boundary pages done by cycle {env.cycle}")
+
+    # Fill the largest page to exactly the raw length in both planes
+    largest = SlotConfig(head_dim=head_dim_for_build(256), group=2, page=64)
+    await bench.program_slot(2, largest)
+    shape = (largest.page, largest.head_dim)
+    raw_lines = largest.plane_bytes() // LINE_BYTES
+    full = bench.host.new_sequence(661, largest)
+    bench.host.fill_random(full, largest.page, rng)
+    set_block(bench, full, 0, plane_with_lines(rng, shape, raw_lines), plane_with_lines(rng, shape, raw_lines))
+    work = await compress_blocks(bench, full, 2, (0,))
+    record = work[0][2].record
+    say(f"D={largest.head_dim} P={largest.page} at the raw length: format {record.result_format}, K {record.k_lines} and V {record.v_lines} lines")
+    if (record.result_format, record.k_lines, record.v_lines) != (PageFormat.COMPRESSED, raw_lines, raw_lines):
+        problems.append(f"largest page at the raw length: format {record.result_format} with {record.k_lines} and {record.v_lines} lines, expected compressed with {raw_lines}")
+    await take_into_use(bench, full, work, queue=2)
+    await bench.submit(2, bench.attention(full, 2, rng, qtok=8, start=0, end=largest.page), label="largest page at the raw length")
+    await bench.wait()
     final_check(bench, problems, "compress length boundary")
     await env.finish()
 
