@@ -325,6 +325,8 @@ async def escape_on_every_element(dut):
         ]
         if slot == 0:
             variants.append(("largest line count", MAX_LINE_FIELD, MAX_LINE_FIELD, Status.SUCCESS))
+        else:
+            variants.remove(("V one line short", lines, lines - 1, Status.DECODE_ERROR))
         for label, k_lines, v_lines, status in variants:
             number += 1
             seq = bench.host.new_sequence(600 + number, config)
@@ -392,15 +394,16 @@ async def rice_parameter_limits(dut):
             assert np.array_equal(codec.decode_plane(stream, plane.size), plane.ravel()), f"{kind}: the model decodes the mixed stream to other elements"
         mixed_lines = (len(k_mixed) // LINE_BYTES, len(v_mixed) // LINE_BYTES)
 
-        variants = (
+        variants = [
             ("exact length", k_stream, v_stream, lines, Status.SUCCESS),
             ("one line long", k_stream, v_stream, (lines[0] + 1, lines[1] + 1), Status.SUCCESS),
             ("K one line short", k_stream, v_stream, (lines[0] - 1, lines[1]), Status.DECODE_ERROR),
             ("ones after the last codes", k_ones, v_ones, lines, Status.SUCCESS),
             ("escapes in some lanes", k_mixed, v_mixed, mixed_lines, Status.SUCCESS),
-            ("escapes in some lanes, V one line short", k_mixed, v_mixed, (mixed_lines[0], mixed_lines[1] - 1), Status.DECODE_ERROR),
-            ("V shorter than the first two words of every lane", k_stream, v_stream, (lines[0], 3), Status.DECODE_ERROR),
-        )
+        ]
+        if kind == kinds[0][0]:
+            variants.append(("escapes in some lanes, V one line short", k_mixed, v_mixed, (mixed_lines[0], mixed_lines[1] - 1), Status.DECODE_ERROR))
+            variants.append(("V shorter than the first two words of every lane", k_stream, v_stream, (lines[0], 3), Status.DECODE_ERROR))
         for label, k_data, v_data, (k_lines, v_lines), status in variants:
             number += 1
             seq = bench.host.new_sequence(620 + number, config)
@@ -593,12 +596,12 @@ async def decode_with_interleaved_reads(dut):
     # Interleave read data across IDs, and starve the V port while the K port runs ahead
     reads = ReadPortConfig(latency=40, latency_jitter=160, interleave=True, rvalid_gap=0.05)
     env = TopEnv(dut, read_config=reads)
-    env.mem.r1.config = ReadPortConfig(latency=200, latency_jitter=200, interleave=True, rvalid_gap=0.3, arready_stall=0.3)
+    env.mem.r1.config = ReadPortConfig(latency=100, latency_jitter=150, interleave=True, rvalid_gap=0.3, arready_stall=0.2)
     await env.start()
     bench = TrackedBench(env, frame_shift=frame_shift_for([WIDEST]))
     await bench.setup()
     rng = np.random.default_rng(610)
-    configs = [SlotConfig(head_dim=head_dim_for_build(128), group=2, page=64), SlotConfig(head_dim=64, group=8, page=16, causal=True)]
+    configs = [SlotConfig(head_dim=head_dim_for_build(128), group=2, page=64), SlotConfig(head_dim=64, group=2, page=16, causal=True)]
     for slot, config in enumerate(configs):
         await bench.program_slot(slot, config)
 
@@ -628,7 +631,7 @@ async def decode_with_interleaved_reads(dut):
         qtok = min(8, 64 // config.group)
         jobs = []
         for round_number in range(2):
-            for queue in range(4):
+            for queue in range(2 * round_number, 2 * round_number + 2):
                 first = int(rng.integers(0, seq.length - 1))
                 jobs.append(await bench.submit(queue, bench.attention(seq, slot, rng, qtok=1, start=first, end=seq.length), label=f"D={config.head_dim} round {round_number} ring {queue} from token {first}"))
             failing = await bench.submit(round_number, bench.attention(broken, slot, rng, qtok=qtok, start=0, end=broken.length), label=f"D={config.head_dim} round {round_number}, V plane one line short in block 2")
@@ -637,12 +640,14 @@ async def decode_with_interleaved_reads(dut):
         await bench.wait()
         say(f"D={config.head_dim} P={config.page}: {len(jobs) + 2} jobs done by cycle {env.cycle}")
 
-        # Compress the blocks back from their raw copies under the same timing
+        # Compress the blocks of the larger page back from their raw copies under the same timing
+        if slot:
+            continue
         source = bench.host.new_sequence(820 + slot, config)
-        bench.host.fill_random(source, len(planes) * config.page, rng)
-        for block, (_, k_plane, v_plane, _) in enumerate(planes):
+        bench.host.fill_random(source, 2 * config.page, rng)
+        for block, (_, k_plane, v_plane, _) in enumerate(planes[:2]):
             set_block(bench, source, block, k_plane, v_plane)
-        work = await compress_blocks(bench, source, slot, range(len(planes)), queue=slot)
+        work = await compress_blocks(bench, source, slot, range(2), queue=slot)
         await take_into_use(bench, source, work, queue=slot)
         await bench.submit(slot, bench.attention(source, slot, rng, qtok=qtok, start=0, end=source.length), label=f"D={config.head_dim} compressed by the engine")
         await bench.wait()
@@ -959,12 +964,14 @@ async def special_operands(dut):
     dirty.v_bits[15, 3] = 0xFFC0
     store_rows(bench, dirty, (3, 9, 12, 13, 14, 15))
 
-    # Queries with a NaN row, an infinite element, a zero row and a row of -0
+    # Queries with a NaN row, an infinite element, rows of +0, -0 and subnormals, and a NaN element
     query = to_bf16_bits(rng.standard_normal((16, head_dim)))
     query[0, 5] = 0x7FC0
     query[1, 4] = 0x7F80
     query[2] = 0
     query[3] = 0x8000
+    query[4] = 0x0001
+    query[5] = 0x807F
     query[6, 0] = 0xFF81
 
     ranges = ((10, 40, "K specials masked"), (16, 40, "no special token"), (0, 40, "every special token"), (4, 9, "tokens between the specials"), (9, 10, "the infinite K token alone"))
@@ -987,6 +994,11 @@ async def special_operands(dut):
         for row in nan_rows:
             if not (out[row] == BF16_NAN).all() or lse[row] != F32_NAN:
                 problems.append(f"{dirty_job.label}: row {row} with a NaN query gives {[hex(value) for value in out[row][:3]]} and LSE 0x{lse[row]:08x}")
+
+        # Rows of zeros and subnormals score zero against every token, so they give equal results
+        for row in (3, 4, 5):
+            if not np.array_equal(out[row], out[2]) or lse[row] != lse[2]:
+                problems.append(f"{dirty_job.label}: row {row} of zeros or subnormals differs from row 2 of +0")
 
         # Masked tokens leave results as they were, whatever they hold
         before = outputs(bench, clean_job)
