@@ -637,21 +637,19 @@ async def decode_with_interleaved_reads(dut):
             failing = await bench.submit(round_number, bench.attention(broken, slot, rng, qtok=qtok, start=0, end=broken.length), label=f"D={config.head_dim} round {round_number}, V plane one line short in block 2")
             bench.expect_status(failing, Status.DECODE_ERROR)
         jobs.append(await bench.submit(3, bench.attention(seq, slot, rng, qtok=qtok, start=0, end=seq.length), label=f"D={config.head_dim} every block"))
-        await bench.wait()
-        say(f"D={config.head_dim} P={config.page}: {len(jobs) + 2} jobs done by cycle {env.cycle}")
 
-        # Compress the blocks of the larger page back from their raw copies under the same timing
-        if slot:
-            continue
-        source = bench.host.new_sequence(820 + slot, config)
-        bench.host.fill_random(source, 2 * config.page, rng)
-        for block, (_, k_plane, v_plane, _) in enumerate(planes[:2]):
-            set_block(bench, source, block, k_plane, v_plane)
-        work = await compress_blocks(bench, source, slot, range(2), queue=slot)
-        await take_into_use(bench, source, work, queue=slot)
-        await bench.submit(slot, bench.attention(source, slot, rng, qtok=qtok, start=0, end=source.length), label=f"D={config.head_dim} compressed by the engine")
+        # Compress two pages back from raw copies while those jobs run, on the larger page only
+        if slot == 0:
+            source = bench.host.new_sequence(820 + slot, config)
+            bench.host.fill_random(source, 2 * config.page, rng)
+            for block, (_, k_plane, v_plane, _) in enumerate(planes[:2]):
+                set_block(bench, source, block, k_plane, v_plane)
+            work = await compress_blocks(bench, source, slot, range(2), queue=slot)
+            say(f"D={config.head_dim} P={config.page}: compress done by cycle {env.cycle}, {sum(job.record is None for job in jobs)} attention jobs still open")
+            await take_into_use(bench, source, work, queue=slot)
+            await bench.submit(slot, bench.attention(source, slot, rng, qtok=qtok, start=0, end=source.length), label=f"D={config.head_dim} compressed by the engine")
         await bench.wait()
-        say(f"D={config.head_dim} P={config.page}: compress and decode done by cycle {env.cycle}")
+        say(f"D={config.head_dim} P={config.page}: jobs done by cycle {env.cycle}")
     final_check(bench, [], "decode with interleaved reads")
     await env.finish()
 
@@ -730,6 +728,12 @@ async def fp8_limits(dut):
         causal.append(await bench.submit(0, descriptor, label=f"FP8 slot 4, range from {start}, queries from {qpos0}"))
     await bench.wait()
     say(f"FP8 jobs over {len(configs)} scale corners done by cycle {env.cycle}")
+    # alpha of 2^-64 keeps the infinity, alpha of +0 times infinity is NaN
+    for job, wanted in rescales:
+        out, _ = outputs(bench, job)
+        for row in range(4):
+            if tuple(int(value) for value in out[row, :2]) != wanted:
+                problems.append(f"{job.label}: row {row} columns 0 and 1 give {[hex(value) for value in out[row, :2]]}, expected {[hex(value) for value in wanted]}")
     for job in causal:
         out, lse = outputs(bench, job)
         descriptor = job.descriptor
@@ -814,8 +818,24 @@ async def score_overflow(dut):
         for start, qpos0 in ((10, 7), (0, 0), (30, 27)):
             descriptor = bench.host.attention_job(seq, slot, to_bf16_bits(rng.standard_normal((16, head_dim))), start, 48, qpos0)
             causal.append(await bench.submit(slot % 4, descriptor, label=f"score factor {configs[slot].score_scale}, range from {start}, queries from {qpos0}"))
+
+    # An infinite O meets a later tile whose maximum is 64 or 256 above the first
+    unit = SlotConfig(head_dim=head_dim, group=4, page=16, softmax_scale=float(1.0 / np.log2(np.e)))
+    await bench.program_slot(6, unit)
+    rescales = []
+    for k_value, wanted in ((1.0, (0x7F80, 0xFF80)), (4.0, (BF16_NAN, BF16_NAN))):
+        jump = bench.host.new_sequence(710 + len(rescales), unit)
+        bench.host.fill_random(jump, 32, rng)
+        jump.k_bits[:16] = 0
+        jump.k_bits[16:32] = to_bf16_bits(np.full((16, head_dim), k_value))
+        jump.v_bits[:16, 0] = 0x7F7F
+        jump.v_bits[:16, 1] = 0xFF7F
+        store_rows(bench, jump, range(32))
+        descriptor = bench.host.attention_job(jump, 6, to_bf16_bits(np.ones((4, head_dim))), 0, 32, 31)
+        job = await bench.submit(2, descriptor, label=f"infinite O rescaled by a maximum {int(k_value * head_dim)} higher")
+        rescales.append((job, wanted))
     await bench.wait()
-    say(f"{len(jobs)} overflow jobs done by cycle {env.cycle}")
+    say(f"{len(jobs) + len(causal) + len(rescales)} overflow jobs done by cycle {env.cycle}")
 
     # Check by hand what the FP32 rules fix outright
     problems = []
@@ -846,6 +866,12 @@ async def score_overflow(dut):
             for row in range(4):
                 if not np.array_equal(out[row], column_inf):
                     problems.append(f"{job.label}: row {row} outputs {[hex(value) for value in out[row][:2]]}, expected infinities")
+    # alpha of 2^-64 keeps the infinity, alpha of +0 times infinity is NaN
+    for job, wanted in rescales:
+        out, _ = outputs(bench, job)
+        for row in range(4):
+            if tuple(int(value) for value in out[row, :2]) != wanted:
+                problems.append(f"{job.label}: row {row} columns 0 and 1 give {[hex(value) for value in out[row, :2]]}, expected {[hex(value) for value in wanted]}")
     for job in causal:
         out, lse = outputs(bench, job)
         descriptor = job.descriptor
