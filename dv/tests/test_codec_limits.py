@@ -48,7 +48,7 @@ def say(text):
     print(f"codec limits: {text}", flush=True)
 
 
-# Stream building from the page format rules
+# Streams from the page format rules
 
 
 def split_plane(plane):
@@ -315,8 +315,8 @@ async def escape_on_every_element(dut):
             assert np.array_equal(decoded, plane.ravel()), "the model decodes the escape stream to other elements"
         say(f"D={config.head_dim} P={config.page}: escape streams of {lines} lines against {config.plane_bytes() // LINE_BYTES} raw")
 
-        # Entry line counts against the stream length
-        # The largest line count makes every job read 4095 lines a plane, so it runs on the smaller page only
+        # Vary the entry's line counts
+        # The largest line count makes a job read 4095 lines a plane, so it runs on the smaller page only
         variants = [
             ("exact length", lines, lines, Status.SUCCESS),
             ("K one line short", lines - 1, lines, Status.DECODE_ERROR),
@@ -361,7 +361,7 @@ async def rice_parameter_limits(dut):
     shape = (config.page, config.head_dim)
     steps = config.page * config.head_dim // LANES
 
-    # Planes, and what the Rice parameters of each must show
+    # Build planes and their parameter checks
     jumps = range(8, steps, 40)
     zero_plane = np.zeros(shape, dtype=np.uint16)
     kinds = (
@@ -383,12 +383,12 @@ async def rice_parameter_limits(dut):
         lines = (len(k_stream) // LINE_BYTES, len(v_stream) // LINE_BYTES)
         say(f"{kind}: K {lines[0]} and V {lines[1]} lines of {config.plane_bytes() // LINE_BYTES}, {escapes} escapes in V")
 
-        # Ones after the last code of every lane and in the padding, which the encoder never writes
+        # Fill lane tails and padding with ones, which the encoder never writes
         k_ones, v_ones = rice_stream(k_plane, tail="1"), rice_stream(v_plane, tail="1")
         for stream, plane in ((k_ones, k_plane), (v_ones, v_plane)):
             assert np.array_equal(codec.decode_plane(stream, plane.size), plane.ravel()), f"{kind}: the model decodes the stream with trailing ones to other elements"
 
-        # Escapes in every fourth lane of K and in the upper half of V
+        # Escape every fourth K lane and the upper V lanes
         k_mixed, v_mixed = mixed_stream(k_plane, range(0, LANES, 4)), mixed_stream(v_plane, range(LANES // 2, LANES))
         for stream, plane in ((k_mixed, k_plane), (v_mixed, v_plane)):
             assert np.array_equal(codec.decode_plane(stream, plane.size), plane.ravel()), f"{kind}: the model decodes the mixed stream to other elements"
@@ -432,7 +432,7 @@ async def compress_special_values(dut):
         seq = bench.host.new_sequence(640 + slot, config)
         bench.host.fill_random(seq, 5 * config.page, rng)
 
-        # Block 0: special patterns scattered in V, and in K on tokens 5 and 11 only
+        # Scatter special patterns in block 0, in K on tokens 5 and 11 only
         specials = np.array(SPECIAL_BITS, dtype=np.uint16)
         v_plane = gaussian(rng, shape)
         spots = rng.choice(v_plane.size, size=4 * specials.size, replace=False)
@@ -442,23 +442,23 @@ async def compress_special_values(dut):
         k_plane[11, -specials.size :] = specials
         set_block(bench, seq, 0, k_plane, v_plane)
 
-        # Block 1: exponents 1 and 254 in V, 0 and 128 in K, on alternate steps
+        # Alternate exponents 1 and 254 in V, 0 and 128 in K
         set_block(bench, seq, 1, alternating_plane(rng, shape, 0, 128), alternating_plane(rng, shape, 1, 254))
 
-        # Block 2: NaN payloads in V and subnormals in K
+        # Fill block 2 with NaN payloads and subnormals
         nan_payloads = bf16_of(rng.integers(0, 2, shape), 255, rng.integers(1, 128, shape))
         subnormals = bf16_of(rng.integers(0, 2, shape), 0, rng.integers(0, 128, shape))
         set_block(bench, seq, 2, subnormals, nan_payloads)
 
-        # Block 3: exponents 0 and 255 on alternate steps in both planes
+        # Alternate exponents 0 and 255
         set_block(bench, seq, 3, alternating_plane(rng, shape, 0, 255), alternating_plane(rng, shape, 255, 0))
 
-        # Block 4: every pattern whose exponent is 255, and every subnormal, in order
+        # Store every exponent-255 and subnormal pattern
         everything = np.arange(1 << 16, dtype=np.uint32)
         pool = everything[((everything >> 7) & 0xFF) % 255 == 0].astype(np.uint16)
         set_block(bench, seq, 4, np.resize(pool, shape), np.resize(pool[::-1], shape))
 
-        # Run on the raw pages first
+        # Attend over the raw pages
         ranges = [(0, seq.length, "whole range"), (12, config.page, "block 0 past the special K tokens"), (config.page, 2 * config.page, "block 1"), (2 * config.page, 3 * config.page, "block 2")]
         queries = [bench.query(rng, slot, 2) for _ in ranges]
         raw_jobs = []
@@ -468,14 +468,14 @@ async def compress_special_values(dut):
         await wait_jobs(bench, raw_jobs)
         say(f"D={config.head_dim}: attention over the raw special pages done by cycle {env.cycle}")
 
-        # Compress and check the format and line counts by the model
+        # Compress against the model
         work = await compress_blocks(bench, seq, slot, range(5), queue=2)
         for block, _, job in work:
             record = job.record
             say(f"D={config.head_dim} block {block}: compress gives format {record.result_format}, K {record.k_lines} and V {record.v_lines} lines")
         await take_into_use(bench, seq, work, queue=slot)
 
-        # Decode the compressed pages with the same queries
+        # Repeat the queries on the compressed pages
         compressed_jobs = []
         for (start, end, label), query in zip(ranges, queries):
             descriptor = bench.host.attention_job(seq, slot, query, start, end, end - 2)
@@ -483,7 +483,7 @@ async def compress_special_values(dut):
         await wait_jobs(bench, compressed_jobs)
         say(f"D={config.head_dim}: attention over the compressed special pages done by cycle {env.cycle}")
 
-        # Compressed pages hold the same elements, so the results must not change
+        # Compare raw and compressed results
         for raw, compressed in zip(raw_jobs, compressed_jobs):
             if raw.record.status != compressed.record.status:
                 problems.append(f"{compressed.label}: {compressed.record.status_name}, the raw pages gave {raw.record.status_name}")
@@ -527,7 +527,7 @@ async def compress_length_boundary(dut):
     shape = (config.page, config.head_dim)
     raw_lines = config.plane_bytes() // LINE_BYTES
 
-    # Planes whose streams are exactly the raw length and one line longer
+    # Find planes at and one line over the raw length
     exact = plane_with_lines(rng, shape, raw_lines)
     longer = plane_with_lines(rng, shape, raw_lines + 1)
     small = to_bf16_bits(rng.standard_normal(shape))
@@ -555,7 +555,8 @@ async def compress_length_boundary(dut):
         if record.result_format == PageFormat.BF16 and (record.k_lines, record.v_lines) != (raw_lines, raw_lines):
             problems.append(f"{label}: raw fallback reports {record.k_lines} and {record.v_lines} lines, expected {raw_lines}")
 
-    # Compress the same pages through an FP8 slot of the same shape, which still reads BF16 planes
+    # Compress again through an FP8 slot
+    # The FP8 flag must not matter, because compress reads raw BF16 planes of the slot's D and P
     await bench.program_slot(1, SlotConfig(head_dim=config.head_dim, group=4, page=config.page, fp8=True))
     again = await compress_blocks(bench, seq, 1, (1, 4))
     for (block, _, first), (_, _, second) in zip([work[1], work[4]], again):
@@ -571,7 +572,7 @@ async def compress_length_boundary(dut):
     await bench.wait()
     say(f"attention over the boundary pages done by cycle {env.cycle}")
 
-    # Fill the largest page to exactly the raw length in both planes
+    # Fill the largest page to the raw length
     largest = SlotConfig(head_dim=head_dim_for_build(256), group=2, page=64)
     await bench.program_slot(2, largest)
     shape = (largest.page, largest.head_dim)
@@ -593,7 +594,7 @@ async def compress_length_boundary(dut):
 
 @cocotb.test()
 async def decode_with_interleaved_reads(dut):
-    # Interleave read data across IDs, and starve the V port while the K port runs ahead
+    # Interleave read data across IDs and slow the V port
     reads = ReadPortConfig(latency=40, latency_jitter=160, interleave=True, rvalid_gap=0.05)
     env = TopEnv(dut, read_config=reads)
     env.mem.r1.config = ReadPortConfig(latency=100, latency_jitter=150, interleave=True, rvalid_gap=0.3, arready_stall=0.2)
@@ -615,7 +616,7 @@ async def decode_with_interleaved_reads(dut):
             ("canonical", gaussian(rng, shape), gaussian(rng, shape, spread=60), rice_stream),
         ]
 
-        # One sequence with a block of each kind, and a copy with a short V plane
+        # Build a sequence and a copy with a short V plane
         seq = bench.host.new_sequence(800 + slot, config)
         broken = bench.host.new_sequence(810 + slot, config)
         for target in (seq, broken):
@@ -627,7 +628,7 @@ async def decode_with_interleaved_reads(dut):
                 place_streams(bench, target, block, k_stream, v_stream, None, len(v_stream) // LINE_BYTES - short)
         say(f"D={config.head_dim} P={config.page}: {len(planes)} compressed blocks in each of two sequences")
 
-        # Overlap jobs over every block on all rings
+        # Overlap jobs on all rings
         qtok = min(8, 64 // config.group)
         jobs = []
         for round_number in range(2):
@@ -638,7 +639,7 @@ async def decode_with_interleaved_reads(dut):
             bench.expect_status(failing, Status.DECODE_ERROR)
         jobs.append(await bench.submit(3, bench.attention(seq, slot, rng, qtok=qtok, start=0, end=seq.length), label=f"D={config.head_dim} every block"))
 
-        # Compress two pages back from raw copies while those jobs run, on the larger page only
+        # Compress while those jobs run
         if slot == 0:
             source = bench.host.new_sequence(820 + slot, config)
             bench.host.fill_random(source, 2 * config.page, rng)
@@ -669,15 +670,15 @@ async def fp8_limits(dut):
     rng = np.random.default_rng(605)
     head_dim = head_dim_for_build(128)
     configs = [
-        # Score factor that overflows, and a V scale near the top of the range
+        # Overflowing score factor, huge V scale
         SlotConfig(head_dim=head_dim, group=4, page=16, fp8=True, softmax_scale=40.0, k_scale=1.5 * 2.0**127, v_scale=2.0**100, k_inv_scale=2.0**127, v_inv_scale=-1.0),
-        # Score factor that rounds below the normal range, and a V scale at the bottom
+        # Score factor below the normal range
         SlotConfig(head_dim=head_dim, group=4, page=16, fp8=True, k_scale=2.0**-126, v_scale=2.0**-126, k_inv_scale=2.0**-126, v_inv_scale=1.5 * 2.0**-126),
         # Subnormal scales, read as zeros
         SlotConfig(head_dim=head_dim, group=2, page=32, fp8=True, k_scale=1.0e-45, v_scale=1.0e-45, k_inv_scale=1.0e-45, v_inv_scale=float("nan")),
-        # Saturated codes with unit scales
+        # Unit scales
         SlotConfig(head_dim=head_dim, group=8, page=16, fp8=True, softmax_scale=2.0**-12, k_scale=1.0, v_scale=1.0, k_inv_scale=1.0, v_inv_scale=1.0),
-        # Infinite K scale and NaN V scale on a causal slot
+        # Infinite K scale, NaN V scale, causal
         SlotConfig(head_dim=head_dim, group=4, page=16, fp8=True, causal=True, k_scale=float("inf"), v_scale=float("nan"), k_inv_scale=1.0, v_inv_scale=1.0),
     ]
     for slot, config in enumerate(configs):
@@ -691,7 +692,7 @@ async def fp8_limits(dut):
         k_codes = fp8_codes(rng, (tokens, head_dim))
         v_codes = fp8_codes(rng, (tokens, head_dim))
 
-        # Saturated and smallest codes on some tokens, NaN codes on token 1 only
+        # Place saturated, smallest and NaN codes
         k_codes[3] = np.resize(np.array([0x7E, 0xFE], dtype=np.uint8), head_dim)
         v_codes[4] = np.resize(np.array([0x7E, 0x7E, 0xFE], dtype=np.uint8), head_dim)
         k_codes[6] = np.resize(np.array([0x01, 0x81, 0x00, 0x80], dtype=np.uint8), head_dim)
@@ -705,7 +706,7 @@ async def fp8_limits(dut):
         await bench.submit(slot % 4, bench.attention(seq, slot, rng, qtok=1, start=0, end=tokens), label=f"{label}, NaN token in range")
         await bench.submit(slot % 4, bench.attention(seq, slot, rng, qtok=qtok, start=2, end=tokens, q_scale=2.0**100), label=f"{label}, queries near 2^100")
 
-        # Append special values through the quantizer
+        # Append special values
         count = 3
         values = rng.standard_normal((2, count, head_dim)) * 50
         picks = np.array([1000.0, -1000.0, 448.0, 464.0, np.inf, -np.inf, np.nan, -0.0, 0.0, 2.0**-126, -(2.0**-126), 1.0e-40, 2.0**-10, 2.0**-9 * 1.5, 3.0e38, -3.0e38])
@@ -719,7 +720,7 @@ async def fp8_limits(dut):
         checks.append((job, seq, qpos0, count, k_bits, v_bits))
         await bench.submit(slot % 4, bench.attention(seq, slot, rng, qtok=1, start=2, end=seq.length), label=f"{label}, decode over the appended rows")
 
-    # Rows before the range stay masked whatever the scales
+    # Mask rows before the range
     seq = bench.host.new_sequence(690, configs[4])
     bench.host.extend(seq, fp8_codes(rng, (40, head_dim)), fp8_codes(rng, (40, head_dim)))
     causal = []
@@ -728,12 +729,6 @@ async def fp8_limits(dut):
         causal.append(await bench.submit(0, descriptor, label=f"FP8 slot 4, range from {start}, queries from {qpos0}"))
     await bench.wait()
     say(f"FP8 jobs over {len(configs)} scale corners done by cycle {env.cycle}")
-    # alpha of 2^-64 keeps the infinity, alpha of +0 times infinity is NaN
-    for job, wanted in rescales:
-        out, _ = outputs(bench, job)
-        for row in range(4):
-            if tuple(int(value) for value in out[row, :2]) != wanted:
-                problems.append(f"{job.label}: row {row} columns 0 and 1 give {[hex(value) for value in out[row, :2]]}, expected {[hex(value) for value in wanted]}")
     for job in causal:
         out, lse = outputs(bench, job)
         descriptor = job.descriptor
@@ -746,7 +741,7 @@ async def fp8_limits(dut):
                 problems.append(f"{job.label}: masked row {row} gives outputs {[hex(value) for value in out[row][:2]]} and LSE 0x{lse[row]:08x}")
                 break
 
-    # NaN and subnormal inverse scales give codes the arithmetic fixes outright
+    # Check codes of NaN and subnormal inverse scales
     job, seq, qpos0, count, k_bits, v_bits = checks[2]
     stored = np.stack([bench.host.memory.read_array(seq.row_address(bench.host.pages, qpos0 + row, 1), np.uint8, (head_dim,)) for row in range(count)])
     if not (stored == 0x7F).all():
@@ -777,7 +772,7 @@ async def score_overflow(dut):
     for slot, config in enumerate(configs):
         await bench.program_slot(slot, config)
 
-    # Tokens 2 and 6 overflow any product with a large query, tokens 20 to 35 hold the largest V
+    # Overflow products on tokens 2 and 6, largest V on tokens 20 to 35
     seq = bench.host.new_sequence(700, configs[0])
     bench.host.fill_random(seq, 64, rng)
     seq.k_bits[2] = to_bf16_bits(np.full(head_dim, 2.0**100))
@@ -785,7 +780,7 @@ async def score_overflow(dut):
     seq.v_bits[20:36] = 0x7F7F
     seq.v_bits[20:36, 1::2] = 0xFF7F
 
-    # Tokens 48 to 63 hold V columns whose equal-weight mean flushes, stays normal or cancels
+    # Put tiny and cancelling V columns on tokens 48 to 63
     seq.v_bits[48:64, 0] = 0x8080
     seq.v_bits[48, 0] = 0x0000
     seq.v_bits[48:64, 1] = 0x8080
@@ -812,14 +807,15 @@ async def score_overflow(dut):
                 descriptor = bench.host.attention_job(seq, slot, query(kind), start, end, end - 1)
                 jobs.append((await bench.submit(slot, descriptor, label=f"{name}, {kind} queries, {what}"), kind))
 
-    # NaN and infinite score factors, with causal rows that see no token
+    # Run NaN and infinite score factors
     causal = []
     for slot in (4, 5):
         for start, qpos0 in ((10, 7), (0, 0), (30, 27)):
             descriptor = bench.host.attention_job(seq, slot, to_bf16_bits(rng.standard_normal((16, head_dim))), start, 48, qpos0)
             causal.append(await bench.submit(slot % 4, descriptor, label=f"score factor {configs[slot].score_scale}, range from {start}, queries from {qpos0}"))
 
-    # An infinite O meets a later tile whose maximum is 64 or 256 above the first
+    # Rescale an infinite O by a later maximum
+    # A maximum 256 higher gives alpha = +0, and +0 times infinity is NaN, so columns 0 and 1 turn NaN
     unit = SlotConfig(head_dim=head_dim, group=4, page=16, softmax_scale=float(1.0 / np.log2(np.e)))
     await bench.program_slot(6, unit)
     rescales = []
@@ -837,36 +833,36 @@ async def score_overflow(dut):
     await bench.wait()
     say(f"{len(jobs) + len(causal) + len(rescales)} overflow jobs done by cycle {env.cycle}")
 
-    # Check by hand what the FP32 rules fix outright
+    # Check outcomes the FP32 rules fix
     problems = []
     for job, kind in jobs:
         out, lse = outputs(bench, job)
         descriptor = job.descriptor
         config = bench.host.slots[descriptor.slot]
         if (descriptor.start, descriptor.end) == (6, 7) and kind == "large" and config.score_scale > 0:
-            # Rows 0 and 3 are positive, so every score of the only token is minus infinity
+            # Rows 0 and 3 score only minus infinity
             if job.record.masked_rows != 0b1001:
                 problems.append(f"{job.label}: masked_rows 0x{job.record.masked_rows:x}, rows 0 and 3 score only minus infinity")
             for row in (0, 3):
                 if out[row].any() or lse[row] != LSE_MINUS_INFINITY:
                     problems.append(f"{job.label}: row {row} gives outputs {out[row][:2]} and LSE 0x{lse[row]:08x}, expected +0 and 0x{LSE_MINUS_INFINITY:08x}")
         if (descriptor.start, descriptor.end) == (20, 21) and abs(config.score_scale) < 2.0:
-            # One token of weight 1.0 leaves its V row as it is
+            # Expect the V row itself
             for row in range(4):
                 if not np.array_equal(out[row], seq.v_bits[20]):
                     problems.append(f"{job.label}: row {row} outputs {[hex(value) for value in out[row][:2]]}, expected the V row {[hex(value) for value in seq.v_bits[20][:2]]}")
         if (descriptor.start, descriptor.end) == (48, 64) and config.score_scale == 0.0:
-            # Equal weights of 1.0 and a sum of 16, whose reciprocal is exact
+            # Expect flushed, kept and cancelled means
             for row in range(4):
                 if not np.array_equal(out[row, : tiny_columns.size], tiny_columns):
                     problems.append(f"{job.label}: row {row} starts {[hex(value) for value in out[row, : tiny_columns.size]]}, expected {[hex(value) for value in tiny_columns]}")
         if (descriptor.start, descriptor.end) == (16, 48) and config.score_scale == 0.0:
-            # Equal weights over the largest values overflow O in every column
+            # Expect overflowed columns
             column_inf = np.where(seq.v_bits[20] >> 15, 0xFF80, 0x7F80)
             for row in range(4):
                 if not np.array_equal(out[row], column_inf):
                     problems.append(f"{job.label}: row {row} outputs {[hex(value) for value in out[row][:2]]}, expected infinities")
-    # alpha of 2^-64 keeps the infinity, alpha of +0 times infinity is NaN
+    # Check the rescaled infinities
     for job, wanted in rescales:
         out, _ = outputs(bench, job)
         for row in range(4):
@@ -897,14 +893,14 @@ async def single_unmasked_token(dut):
         SlotConfig(head_dim=head_dim, group=4, page=16, causal=True, window=1),
         SlotConfig(head_dim=head_dim, group=2, page=32, fp8=True, causal=True, window=1, k_scale=0.25, v_scale=1.0),
         SlotConfig(head_dim=head_dim, group=4, page=16),
-        # V scales whose product with 1.0 is a BF16 tie at the top of the range, and just below it
+        # V scales that round 1.0 to a BF16 tie at the top, and just below it
         SlotConfig(head_dim=head_dim, group=4, page=16, fp8=True, causal=True, window=1, v_scale=bits_f32(0x7F7F8000), v_inv_scale=1.0),
         SlotConfig(head_dim=head_dim, group=4, page=16, fp8=True, causal=True, window=1, v_scale=bits_f32(0x7F7F7FFF), v_inv_scale=1.0),
     ]
     for slot, config in enumerate(configs):
         await bench.program_slot(slot, config)
 
-    # V rows with a zero of each sign, a subnormal, an infinity and a NaN
+    # Put zeros, a subnormal, an infinity and a NaN in V
     seq = bench.host.new_sequence(720, configs[0])
     bench.host.fill_random(seq, 80, rng)
     seq.v_bits[:, :5] = (0x8000, 0x0000, 0x8001, 0x7F80, 0xFFC3)
@@ -929,7 +925,7 @@ async def single_unmasked_token(dut):
         job = await bench.submit(2, bench.attention(seq, 2, rng, qtok=16, start=start, end=start + 1, qpos0=60), label=f"range of the single token {start}")
         jobs.append((job, seq, 4))
 
-    # V codes of 1.0 and -1.0, scaled by the tie and the value below it
+    # Scale V codes of 1.0 and -1.0
     ones = bench.host.new_sequence(723, configs[3])
     unit_codes = np.resize(np.array([0x38, 0xB8], dtype=np.uint8), (32, head_dim))
     bench.host.extend(ones, fp8_codes(rng, (32, head_dim)), unit_codes)
@@ -940,7 +936,7 @@ async def single_unmasked_token(dut):
     await bench.wait()
     say(f"{len(jobs) + len(rounding)} single-token jobs done by cycle {env.cycle}")
 
-    # With one unmasked token the weight is 1.0 and the output is its V row
+    # Expect each row's V row
     problems = []
     for job, target, group in jobs:
         out, _ = outputs(bench, job)
@@ -976,7 +972,7 @@ async def special_operands(dut):
     config = SlotConfig(head_dim=head_dim, group=4, page=16)
     await bench.program_slot(0, config)
 
-    # A clean sequence and a copy with NaN and infinity in K and V
+    # Copy a sequence and add NaN and infinity
     clean = bench.host.new_sequence(740, config)
     bench.host.fill_random(clean, 40, rng)
     dirty = bench.host.new_sequence(741, config)
@@ -990,7 +986,7 @@ async def special_operands(dut):
     dirty.v_bits[15, 3] = 0xFFC0
     store_rows(bench, dirty, (3, 9, 12, 13, 14, 15))
 
-    # Queries with a NaN row, an infinite element, rows of +0, -0 and subnormals, and a NaN element
+    # Build special query rows
     query = to_bf16_bits(rng.standard_normal((16, head_dim)))
     query[0, 5] = 0x7FC0
     query[1, 4] = 0x7F80
@@ -1016,17 +1012,17 @@ async def special_operands(dut):
     for start, end, (clean_job, dirty_job) in pairs:
         out, lse = outputs(bench, dirty_job)
 
-        # A NaN query element makes the whole row NaN
+        # Check NaN query rows
         for row in nan_rows:
             if not (out[row] == BF16_NAN).all() or lse[row] != F32_NAN:
                 problems.append(f"{dirty_job.label}: row {row} with a NaN query gives {[hex(value) for value in out[row][:3]]} and LSE 0x{lse[row]:08x}")
 
-        # Rows of zeros and subnormals score zero against every token, so they give equal results
+        # Compare zero and subnormal rows
         for row in (3, 4, 5):
             if not np.array_equal(out[row], out[2]) or lse[row] != lse[2]:
                 problems.append(f"{dirty_job.label}: row {row} of zeros or subnormals differs from row 2 of +0")
 
-        # Masked tokens leave results as they were, whatever they hold
+        # Compare against the clean sequence
         before = outputs(bench, clean_job)
         if (start, end) in ((16, 40), (4, 9)):
             for name, clean_value, dirty_value in zip(("outputs", "LSE"), before, (out, lse)):
@@ -1056,7 +1052,7 @@ async def masked_row_lse(dut):
     seq = bench.host.new_sequence(760, configs[0])
     bench.host.fill_random(seq, 64, rng)
 
-    # Tokens 32 to 47 score minus infinity against a positive query
+    # Score tokens 32 to 47 at minus infinity
     seq.k_bits[32:48] = 0xFF80
     store_rows(bench, seq, range(32, 48))
     lonely = bench.host.new_sequence(761, configs[0])
@@ -1073,7 +1069,7 @@ async def masked_row_lse(dut):
     positive = to_bf16_bits(np.abs(rng.standard_normal((64, head_dim))) + 0.5)
     huge = to_bf16_bits(np.full((64, head_dim), 2.0**120))
 
-    # NaN and infinity in rows that no token reaches, and in rows 40 to 47 that see tokens
+    # Put NaN and infinity in masked and live rows
     special = positive.copy()
     special[0:8, 3] = 0x7FC0
     special[8:16, 5] = 0x7F80
@@ -1097,7 +1093,7 @@ async def masked_row_lse(dut):
     await bench.wait()
     say(f"{len(jobs)} jobs with masked rows done by cycle {env.cycle}")
 
-    # Rows that the rules mask give +0 and an LSE of minus infinity
+    # Check masked rows
     problems = []
     for job, masked in jobs:
         out, lse = outputs(bench, job)
