@@ -925,6 +925,14 @@ async def single_unmasked_token(dut):
         job = await bench.submit(2, bench.attention(seq, 2, rng, qtok=16, start=start, end=start + 1, qpos0=60), label=f"range of the single token {start}")
         jobs.append((job, seq, 4))
 
+    # Score -0 against positive queries
+    # The LSE is then mul(add(-0, log2(1.0)), LN2), and log2(1.0) is +0, so it must read +0
+    signed = bench.host.new_sequence(724, configs[0])
+    bench.host.extend(signed, np.full((32, head_dim), 0x8000, dtype=np.uint16), to_bf16_bits(rng.standard_normal((32, head_dim))))
+    positive = to_bf16_bits(np.abs(rng.standard_normal((64, head_dim))) + 0.5)
+    zero_score = await bench.submit(0, bench.host.attention_job(signed, 0, positive, 0, 32, 12), label="single tokens that score -0")
+    jobs.append((zero_score, signed, 4))
+
     # Scale V codes of 1.0 and -1.0
     ones = bench.host.new_sequence(723, configs[3])
     unit_codes = np.resize(np.array([0x38, 0xB8], dtype=np.uint8), (32, head_dim))
@@ -955,6 +963,9 @@ async def single_unmasked_token(dut):
                 break
         if job.record.masked_rows:
             problems.append(f"{job.label}: masked_rows 0x{job.record.masked_rows:x} with one token per row")
+    _, lse = outputs(bench, zero_score)
+    if lse.any():
+        problems.append(f"{zero_score.label}: LSE 0x{lse[np.flatnonzero(lse)[0]]:08x}, expected +0 in every row")
     for job, wanted in rounding:
         out, _ = outputs(bench, job)
         rows = [row for row in range(out.shape[0]) if not np.array_equal(out[row], wanted)]
