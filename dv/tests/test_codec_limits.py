@@ -10,13 +10,13 @@ from sk_tb.axi_mem import ReadPortConfig
 from sk_tb.bench import KV_READ_IDS
 from sk_tb.env import TopEnv
 from sk_tb.host import (
+    E4M3,
     LINE_BYTES,
     CompressDescriptor,
     InvalidateDescriptor,
     PageFormat,
     SlotConfig,
     Status,
-    E4M3,
     bits_f32,
     f32_bits,
     frame_shift_for,
