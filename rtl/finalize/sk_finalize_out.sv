@@ -33,6 +33,7 @@ module sk_finalize_out
   localparam int PageBeats = 1 << (PageBits - LINE_SHIFT);
   localparam int BeatCountWidth = $clog2(BeatDepth + 1);
   localparam int LseShift = $clog2(LSE_PER_BEAT);
+  localparam int QueuedJobsWidth = $clog2(ResponseDepth + 1);
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -79,6 +80,8 @@ module sk_finalize_out
   logic                                     issue;
   logic                                     take_job;
   logic                                     killed_late;
+  logic                                     head_error;
+  logic       [        QueuedJobsWidth-1:0] queued_jobs;
   logic                                     response_push;
   logic       [                 ROWS_W-1:0] rows_rounded;
   logic       [         REGION_BEATS_W-1:0] lse_beats;
@@ -144,13 +147,13 @@ module sk_finalize_out
   assign issue = state == SEQ_ISSUE && unclaimed >= BUFFER_COUNT_W'(burst_beats) &&
       (aw_free || killed_late) && burst_in_ready && response_in_ready;
 
-  // Stop a job killed after hand-off
+  // Stop a job killed after hand-off, or whose own write came back with an error
   // Bursts already offered still get all their beats. Later bursts only drain their beats from
   // the buffer, and the last one queues the event behind the responses still due.
   always_ff @(posedge clk) begin
     if (!rst_n || take_job) begin
       killed_late <= 1'b0;
-    end else if (state != SEQ_IDLE && job_kill[head.job]) begin
+    end else if (state != SEQ_IDLE && (job_kill[head.job] || head_error)) begin
       killed_late <= 1'b1;
     end
   end
@@ -402,6 +405,20 @@ module sk_finalize_out
   assign retire = response_valid && (response.empty || error_valid) &&
       (!response.job_last || event_valid);
   assign burst_error = !response.empty && error_bit;
+
+  // Count the jobs whose last response is still queued
+  // While the head job issues, its own last response is not queued yet, so a retiring response
+  // belongs to the head job exactly when no earlier job is left in the queue.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_jobs <= '0;
+    end else begin
+      queued_jobs <= queued_jobs + QueuedJobsWidth'(response_push && response_in.job_last) -
+          QueuedJobsWidth'(retire && response.job_last);
+    end
+  end
+
+  assign head_error = retire && burst_error && queued_jobs == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
