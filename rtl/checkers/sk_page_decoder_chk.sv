@@ -163,6 +163,7 @@ module sk_page_decoder_chk
   logic         [TOKEN_W-1:0] expect_lo;
   logic         [TOKEN_W-1:0] expect_hi;
   logic         [TOKEN_W-1:0] page_stop;
+  logic         [  TOKEN_W:0] page_end;
   logic         [       12:0] expect_beats;
   logic         [       12:0] plane_beats;
   logic         [       12:0] plane_beats_now;
@@ -175,7 +176,9 @@ module sk_page_decoder_chk
   assign plane_tokens = 13'(beat_plane.token_hi) - 13'(beat_plane.token_lo);
   assign page_size = TOKEN_W'(page_tokens(beat_page));
   assign page_base = TOKEN_W'(beat_plane.block) * page_size;
-  assign page_stop = (beat_stop < page_base + page_size) ? beat_stop : page_base + page_size;
+  // Form the page end in one bit more, because the last block of the field ends at 2^32
+  assign page_end = {1'b0, page_base} + {1'b0, page_size};
+  assign page_stop = ({1'b0, beat_stop} < page_end) ? beat_stop : TOKEN_W'(page_end);
   assign expect_lo = (beat_start > page_base) ? beat_start - page_base : '0;
   assign expect_hi = page_stop - page_base;
   assign plane_beats_now = beat_sop ? 13'd1 : plane_beats + 13'd1;

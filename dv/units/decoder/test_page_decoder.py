@@ -29,6 +29,7 @@ ST_FORMAT, ST_DECODE = 5, 6
 HEAD_DIM_CODE = {64: 0, 128: 1, 256: 2}
 PAGE_CODE = {16: 0, 32: 1, 64: 2}
 BF16_SPECIALS = [0x7F80, 0xFF80, 0x7FC0, 0xFFC1, 0x7F81]
+FIELD_END = 2**32 - 1
 
 # Keep C++ compiles to two jobs because the machine is shared
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -228,7 +229,7 @@ def random_row(head_dim, garbage=False, fp8=False):
     return [random.getrandbits(16) for _ in range(head_dim)]
 
 
-def make_job(number, max_head_dim, rng_dims=None, short=False, forward=True, fp8=False, compressed=0.0):
+def make_job(number, max_head_dim, rng_dims=None, short=False, forward=True, fp8=False, compressed=0.0, top=False):
     head_dim = random.choice([d for d in (rng_dims or (64, 128, 256)) if d <= max_head_dim])
     page = random.choice([16, 32, 64])
     if short:
@@ -237,6 +238,10 @@ def make_job(number, max_head_dim, rng_dims=None, short=False, forward=True, fp8
         span = random.choice([0, 1, random.randint(1, 3 * page), random.randint(page, 5 * page)])
     start = random.randint(0, 4 * page) + random.choice([0, 1000 * page])
     end = start + span
+    # Place the range at the top of the position field, mostly ending in the last block
+    if top:
+        end = FIELD_END - random.choice([0, 0, 0, random.randint(1, 2 * page)])
+        start = end - span
     job = Job(number=number, job_id=number % 8, ctx=number % 2, head_dim=head_dim, page=page, start=start, end=end)
     job.fp8 = fp8
     if forward and span > 0 and random.random() < 0.6:
@@ -661,6 +666,25 @@ async def compressed_planes(dut):
         f"compressed planes passed in {bench.cycle} cycles, {sum(job.decode_block >= 0 for job in jobs)} decode "
         f"errors, {sum(job.kill_after >= 0 for job in jobs)} kills"
     )
+
+
+@cocotb.test()
+async def top_of_the_field(dut):
+    """Ranges in the last blocks of the 32-bit position field, where the last block ends at 2^32,
+    in BF16, FP8 and compressed planes with forwarded rows."""
+    random.seed(int(os.environ.get("SK_SEED", "11")) + 4)
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    jobs = []
+    for number in range(30):
+        job = make_job(number, max_head_dim, fp8=number % 3 == 1, compressed=0.5 if number % 3 == 2 else 0.0, top=True)
+        jobs.append(job)
+    last = sum(job.end == FIELD_END and job.start < job.end for job in jobs)
+    log(f"{len(jobs)} jobs at the top of the field, {last} of them up to the last position")
+    bench = Bench(dut, jobs, beat_rate=0.8, elem_rate=0.8)
+    await bench.start()
+    await bench.run()
+    bench.check()
+    log(f"top of the field passed in {bench.cycle} cycles")
 
 
 # pytest entry
