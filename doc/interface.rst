@@ -789,7 +789,7 @@ The slot's KV format must suit every entry the job reads: a BF16 slot reads BF16
 
 For every row the engine writes D BF16 outputs and the LSE. A row whose running maximum is still minus infinity at the end (no contributing token, or every contributing score is minus infinity) writes +0 outputs and an LSE of minus infinity (0xFF800000), and sets bit ``r`` of masked_rows. A job with ``start == end`` reads no page, and every row is such a row. Rows R to 63 are not written.
 
-The engine processes every 16-token tile (tokens ``16j`` to ``16j + 15``) that holds at least one token of ``[start, end)``, in increasing position order. It reads a BF16 or FP8 plane only for the 64-byte beats that hold tokens of ``[start, end)``, and a compressed plane whole, up to its line count. Positions are compared exactly: ``qpos0 + u``, ``pos + W`` and ``qpos0 + new_rows`` are computed without wrapping.
+The engine processes every 16-token tile (tokens ``16j`` to ``16j + 15``) that holds at least one token of ``[start, end)``, in increasing position order. It reads a BF16 or FP8 plane only for the 64-byte beats that hold tokens of ``[start, end)``, and a compressed plane whole, up to its line count. Positions are compared exactly: ``qpos0 + u``, ``pos + W``, ``qpos0 + new_rows`` and the end of a logical block (``block * P + P``, which is 2^32 for the last block of the field) are computed without wrapping.
 
 The score factor ``c`` of a job is the slot's SCORE_SCALE for a BF16 slot and the FP32 product SCORE_SCALE x K_SCALE (rounded as in Arithmetic) for an FP8 slot. The V factor is 1.0 for a BF16 slot and V_SCALE for an FP8 slot. K_INV_SCALE and V_INV_SCALE are used only to quantize appended rows on FP8 slots.
 
