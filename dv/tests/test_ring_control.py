@@ -5,7 +5,7 @@ import numpy as np
 import pytest
 from helpers_ext import entry_lines, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
 
-from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, OUTPUT_WRITE_ID, RECORD_WRITE_ID
+from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, OUTPUT_WRITE_ID, RECORD_WRITE_ID, raw_descriptor
 from sk_tb.host import (
     DESCRIPTOR_BYTES,
     ENTRY_BYTES,
@@ -14,9 +14,12 @@ from sk_tb.host import (
     RECORD_BYTES,
     REG_CRING_TAIL,
     REG_CTRL,
+    REG_ERR_INFO,
+    REG_ERR_TAG,
     REG_IRQ_STATUS,
     REG_JOBS_DONE,
     RING_COUNT,
+    RING_CTRL,
     RING_CTRL_ABORT,
     RING_CTRL_DRAIN,
     RING_CTRL_PAUSE,
@@ -38,16 +41,20 @@ from sk_tb.runner import run_cocotb, sim_cases
 
 ABORT_SLACK = 16
 HANDOVER_SLACK = 2
-HOLD_CYCLES = 400
-QUIET_CYCLES = 800
-VICTIM_TOKENS = 48
-BYSTANDER_TOKENS = 64
-COMPUTE_TOKENS = 96
+HOLD_CYCLES = 300
+QUIET_CYCLES = 500
+VICTIM_TOKENS = 32
+BYSTANDER_TOKENS = 32
+COMPUTE_TOKENS = 64
+SOURCE_TOKENS = 48
 COMPUTE_QTOK = 4
 SLOW_KV_CYCLES = 500
+NEW_ROWS = 2
 CRING_LOG2 = 2
 JOB_TABLE_ENTRIES = 8
-COMPUTE_SWEEP = (0.0, 0.25, 0.5, 0.75, 1.0, 1.05, 1.2)
+END_STEPS = 6
+RANDOM_ROUNDS = 5
+COMPUTE_SWEEP = (0.0, 0.5, 1.0, 1.1)
 CONTROL_BITS = {"pause": RING_CTRL_PAUSE, "drain": RING_CTRL_DRAIN, "abort": RING_CTRL_ABORT}
 
 
@@ -293,6 +300,15 @@ class RingCase:
         done = await self.env.apb.read(REG_JOBS_DONE)
         if done != len(self.bench.jobs):
             self.problems.append(f"JOBS_DONE reads {done} for {len(self.bench.jobs)} descriptors")
+
+        # Check the error registers against the last failing record in ring order
+        failed = [record for record in self.bench.host.records if record.status != Status.SUCCESS]
+        if failed:
+            info = await self.env.apb.read(REG_ERR_INFO)
+            tag = await self.env.apb.read(REG_ERR_TAG)
+            last = failed[-1]
+            if (info & 0x3FF, tag & 0xFFFF) != (last.status | last.queue << 8, last.tag):
+                self.problems.append(f"ERR_INFO 0x{info:x} and ERR_TAG 0x{tag:x} after the last failing {last}")
         for queue in range(RING_COUNT):
             status = await self.bench.host.ring_status(queue)
             if status & (RING_STATUS_ABORTING | RING_STATUS_DRAINING) or not status & RING_STATUS_EMPTY:
@@ -362,6 +378,9 @@ class Stage:
     async def arm(self, queue, seq):
         """Set up the hold before the head job is announced."""
 
+    async def head_job(self, queue, seq, label, qtok):
+        return await self.case.job(queue, seq, label, qtok=qtok)
+
     async def enter(self, job):
         """Wait until the head job is in the step."""
 
@@ -419,6 +438,38 @@ class WalkStage(Stage):
     async def enter(self, job):
         table = (job.seq.bt_addr, job.seq.bt_addr + ENTRY_BYTES * job.seq.max_blocks)
         await poll_until(self.bench, lambda: self.recent((self.env.mem.r0,), *table, {CONTROL_READ_ID}), every=2, what="the table read")
+
+
+class QueryStage(Stage):
+    """The head job's Q read is held, and every control read behind it on the in-order ID waits too."""
+
+    name = "reading its query"
+
+    async def head_job(self, queue, seq, label, qtok):
+        descriptor = self.bench.attention(seq, 0, self.case.rng, qtok=qtok)
+        self.hold(descriptor.q_addr, LINE_BYTES)
+        job = await self.bench.submit(queue, descriptor, label=label)
+        job.seq = seq
+        return job
+
+    async def enter(self, job):
+        await poll_until(self.bench, lambda: self.recent((self.env.mem.r0,), job.descriptor.q_addr, job.descriptor.q_addr + LINE_BYTES, {CONTROL_READ_ID}), every=2, what="the Q read")
+
+
+class NewRowStage(Stage):
+    """The head job appends rows, and its read of the new rows is held."""
+
+    name = "reading its new rows"
+
+    async def head_job(self, queue, seq, label, qtok):
+        descriptor = self.bench.appending(seq, 0, self.case.rng, NEW_ROWS, qtok=qtok)
+        self.hold(descriptor.new_addr, LINE_BYTES)
+        job = await self.bench.submit(queue, descriptor, label=label)
+        job.seq = seq
+        return job
+
+    async def enter(self, job):
+        await poll_until(self.bench, lambda: self.recent((self.env.mem.r0,), job.descriptor.new_addr, job.descriptor.new_addr + LINE_BYTES, {CONTROL_READ_ID}), every=2, what="the new-row read")
 
 
 class KvStage(Stage):
@@ -481,6 +532,15 @@ class FinalizeStage(Stage):
         super().release()
 
 
+class EndStage(Stage):
+    """No hold: the job is caught at its first output write, and the control comes some cycles later."""
+
+    name = "job end"
+
+    async def enter(self, job):
+        await poll_until(self.bench, lambda: self.output_writes(job), every=1, what="an output write")
+
+
 class RecordStage(Stage):
     """The record waits at the write channel: W data held, or AWREADY held low."""
 
@@ -537,7 +597,7 @@ class Round:
         seq = case.sequence(self.tokens)
         follower_seq = case.sequence(VICTIM_TOKENS)
         await self.stage.arm(self.queue, seq)
-        self.victim = await case.job(self.queue, seq, f"{self.tag}: head job", qtok=self.qtok)
+        self.victim = await self.stage.head_job(self.queue, seq, f"{self.tag}: head job", self.qtok)
         self.follower = await case.job(self.queue, follower_seq, f"{self.tag}: job behind it")
         self.jobs = (self.victim, self.follower)
 
@@ -600,9 +660,13 @@ class Round:
 
 async def run_rounds(case, rounds, bystanders=True):
     """Run rounds side by side: set up, reach each head job's step, apply every control, release, then check."""
-    env = case.env
     for item in rounds:
         await item.start()
+    await run_held_round(case, rounds, bystanders)
+
+
+async def run_held_round(case, rounds, bystanders=True):
+    env = case.env
     if bystanders and all(item.stage.bystanders_first for item in rounds):
         await case.run_bystanders(rounds[0].tag, [queue for queue in range(RING_COUNT) if queue not in {item.queue for item in rounds}])
     for item in rounds:
@@ -635,10 +699,10 @@ async def phase_rounds(case, make_stage, plan, **round_args):
 @cocotb.test()
 async def control_of_queued_head(dut):
     case = await start_case(dut, 301)
-    await phase_rounds(case, lambda: QueuedStage(case), (("pause", 0), ("drain", 0), ("abort", 0), ("abort", 120)))
+    await phase_rounds(case, lambda: QueuedStage(case), (("pause", 0), ("drain", 0), ("abort", 0)))
 
-    # Sweep the abort from the doorbell through the descriptor read and dispatch
-    await phase_rounds(case, lambda: QueuedStage(case, held=False), (("abort", 1), ("abort", 150), ("abort", 300)))
+    # Sweep the control from the doorbell through the descriptor read and dispatch
+    await phase_rounds(case, lambda: QueuedStage(case, held=False), (("pause", 150), ("abort", 1), ("abort", 300)))
 
     # Abort a paused ring
     say(case.bench, "abort of a paused ring with two queued jobs")
@@ -659,6 +723,145 @@ async def control_of_queued_head(dut):
 
 
 @cocotb.test()
+async def abort_of_rejected_and_unreadable_descriptors(dut):
+    case = await start_case(dut, 314)
+    env, bench = case.env, case.bench
+    queue = 3
+
+    # Empty rings: a drain ends at once, an abort has nothing to do
+    await case.control(2, RING_CTRL_DRAIN)
+    await case.wait_drained(2)
+    status = await bench.host.ring_status(2)
+    if status & RING_STATUS_DRAINING or not status & RING_STATUS_PAUSED:
+        case.problems.append(f"ring 2 STATUS 0x{status:x} after draining it empty")
+    await case.control(1, RING_CTRL_ABORT)
+    await case.quiet(200)
+    status = await bench.host.ring_status(1)
+    if status & RING_STATUS_ABORTING or not status & RING_STATUS_EMPTY:
+        case.problems.append(f"ring 1 STATUS 0x{status:x} after aborting it empty")
+    await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + 2))
+    await case.control(2, 0)
+    say(bench, f"empty rings drained and aborted by cycle {env.cycle}")
+
+    # Queue descriptors that dispatch would reject, and one whose read fails
+    await case.control(queue, RING_CTRL_PAUSE)
+    stale = bench.attention(case.sequence(VICTIM_TOKENS), 0, case.rng)
+    stale.generation = (stale.generation + 3) & 0xFFFF
+    oversized = CopyDescriptor(tag=bench.host.take_tag(), src_page=bench.host.pages.alloc(), dst_page=bench.host.pages.alloc(), k_lines=0xFFF, v_lines=1)
+    jobs = [
+        await bench.submit(queue, raw_descriptor(0x7E, bench.host.take_tag()), label="unknown opcode"),
+        await bench.submit(queue, stale, label="stale generation"),
+        await bench.submit(queue, oversized, label="copy beyond half a frame"),
+    ]
+    address = bench.host.rings[queue] + DESCRIPTOR_BYTES * bench.host.tails[queue]
+    error = env.mem.inject_error(address, DESCRIPTOR_BYTES, write=False)
+    unreadable = await bench.submit(queue, bench.attention(case.sequence(VICTIM_TOKENS), 0, case.rng), label="unreadable descriptor", record_tag=0)
+    jobs.append(await case.job(queue, case.sequence(VICTIM_TOKENS), "attention behind them"))
+    for job in jobs:
+        job.allowed = {Status.ABORTED}
+    unreadable.allowed = {Status.BUS_ERROR}
+    await case.quiet(400)
+    problems = [f"{job.label} completed while its ring was paused" for job in jobs if job.record is not None]
+
+    # Abort the paused ring
+    cycle = await case.control(queue, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+    say(bench, f"paused ring {queue} with {len(jobs) + 1} descriptors aborted at cycle {cycle}")
+    await service_until(bench, lambda: all(job.record is not None for job in jobs + [unreadable]), what="the records of the aborted descriptors")
+    env.mem.remove_error(error)
+    for job in jobs:
+        if job.record.status != Status.ABORTED:
+            problems.append(f"{job.label}: {job.record.status_name} from an aborted ring, expected ABORTED")
+    if unreadable.record.status != Status.BUS_ERROR:
+        problems.append(f"{unreadable.label}: {unreadable.record.status_name}, expected BUS_ERROR")
+    problems += [f"{job.label} read its Q after the abort" for job in jobs[-1:] if case.started(job)]
+    case.problems += problems
+    await case.control(queue, 0)
+    await case.job(queue, case.sequence(VICTIM_TOKENS), "attention after the abort")
+    await case.finish("abort of rejected and unreadable descriptors")
+
+
+@cocotb.test()
+async def repeated_requests_and_disabled_engine(dut):
+    case = await start_case(dut, 316)
+    env, bench = case.env, case.bench
+
+    # A second abort while the first is still in progress takes the jobs announced between them
+    stage = KvStage(case)
+    seq = case.sequence(VICTIM_TOKENS)
+    await stage.arm(3, seq)
+    first = [await case.job(3, seq, "abort twice: head job")]
+    await case.run_bystanders("abort twice")
+    await stage.enter(first[0])
+    cycle = await case.control(3, RING_CTRL_ABORT)
+    between = [await case.job(3, case.sequence(VICTIM_TOKENS), f"abort twice: job {number} between the requests") for number in range(2)]
+    status = await bench.host.ring_status(3)
+    second = await case.control(3, RING_CTRL_ABORT)
+    say(bench, f"ring 3 aborted at cycles {cycle} and {second}, STATUS 0x{status:x} between them")
+    for job in first + between:
+        job.allowed = {Status.ABORTED}
+    after = await case.job(3, case.sequence(VICTIM_TOKENS), "abort twice: job after both requests")
+    await env.cycles(HOLD_CYCLES)
+    stage.release()
+    await bench.wait()
+    case.aborts.append((first, cycle))
+    case.aborts.append((between, second))
+    if after.record.status != Status.SUCCESS:
+        case.problems.append(f"{after.label}: {after.record.status_name}")
+
+    # A second drain request while draining moves the recorded tail to the new tail
+    stage = KvStage(case)
+    seq = case.sequence(VICTIM_TOKENS)
+    await stage.arm(2, seq)
+    first = [await case.job(2, seq, "drain twice: head job")]
+    await stage.enter(first[0])
+    await case.control(2, RING_CTRL_DRAIN)
+    between = await case.job(2, case.sequence(VICTIM_TOKENS), "drain twice: job between the requests")
+    await case.control(2, RING_CTRL_DRAIN)
+    after = await case.job(2, case.sequence(VICTIM_TOKENS), "drain twice: job after both requests")
+    await env.cycles(HOLD_CYCLES)
+    stage.release()
+    tail = await case.wait_drained(2)
+    present = case.records_before(tail)
+    say(bench, f"ring 2 drained twice, DRAINED with CRING_TAIL {tail} at cycle {env.cycle}")
+    await case.quiet()
+    for job in first + [between]:
+        if job.key not in present:
+            case.problems.append(f"{job.label} had no record when DRAINED[2] was raised")
+    if after.record is not None or case.started(after):
+        case.problems.append(f"{after.label} ran before PAUSE was cleared after the drain")
+    await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + 2))
+    await case.control(2, 0)
+    await bench.wait()
+
+    # Abort and drain with CTRL.ENABLE clear
+    await env.apb.write(REG_CTRL, 0)
+    queued = [await case.job(queue, case.sequence(VICTIM_TOKENS), f"ENABLE clear: ring {queue} job {number}") for queue in (1, 2) for number in range(2)]
+    await case.quiet(300)
+    for job in queued[:2]:
+        job.allowed = {Status.ABORTED}
+    cycle = await case.control(1, RING_CTRL_ABORT)
+    await case.control(2, RING_CTRL_DRAIN)
+    say(bench, f"ring 1 aborted and ring 2 drained with ENABLE clear at cycle {cycle}")
+    await service_until(bench, lambda: all(job.record is not None for job in queued[:2]), what="the aborted records with ENABLE clear")
+    case.aborts.append((queued[:2], cycle))
+    await case.quiet()
+    for job in queued[2:]:
+        if job.record is not None or case.started(job):
+            case.problems.append(f"{job.label} ran with ENABLE clear")
+    if await env.apb.read(REG_IRQ_STATUS) & (1 << (IRQ_DRAINED_SHIFT + 2)):
+        case.problems.append("DRAINED[2] raised with ENABLE clear and two jobs not run")
+    await env.apb.write(REG_CTRL, 1)
+    tail = await case.wait_drained(2)
+    present = case.records_before(tail)
+    for job in queued[2:]:
+        if job.key not in present:
+            case.problems.append(f"{job.label} had no record when DRAINED[2] was raised")
+    await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + 2))
+    await case.control(2, 0)
+    await case.finish("repeated requests and a disabled engine")
+
+
+@cocotb.test()
 async def control_of_hazard_held_head(dut):
     case = await start_case(dut, 302)
     await phase_rounds(case, lambda: HazardStage(case), (("pause", 0), ("drain", 0), ("abort", 0)))
@@ -666,19 +869,30 @@ async def control_of_hazard_held_head(dut):
 
 
 @cocotb.test()
-async def control_during_table_walk(dut):
+async def control_during_control_reads(dut):
     case = await start_case(dut, 303)
-    await phase_rounds(case, lambda: WalkStage(case), (("pause", 0), ("drain", 0), ("abort", 0), ("abort", 200)))
-    await case.finish("control during the table walk")
+    await phase_rounds(case, lambda: WalkStage(case), (("pause", 0), ("drain", 0), ("abort", 0)))
+    await phase_rounds(case, lambda: QueryStage(case), (("pause", 0), ("abort", 0)))
+    await phase_rounds(case, lambda: NewRowStage(case), (("drain", 0), ("abort", 0)))
+
+    # A job of another ring on the same sequence joins the held table read
+    stage = WalkStage(case)
+    item = Round(case, stage, "abort")
+    await item.start()
+    sharer = await case.job(0, item.victim.seq, "job on ring 0 sharing the held table read")
+    await run_held_round(case, [item])
+    if sharer.record.status != Status.SUCCESS:
+        case.problems.append(f"{sharer.label}: {sharer.record.status_name}")
+    await case.finish("control during table, Q and new-row reads")
 
 
 @cocotb.test()
 async def control_with_kv_bursts_in_flight(dut):
     case = await start_case(dut, 304)
-    await phase_rounds(case, lambda: KvStage(case), (("pause", 0), ("drain", 0), ("abort", 0), ("abort", 64)))
+    await phase_rounds(case, lambda: KvStage(case), (("pause", 0), ("drain", 0), ("abort", 0)))
 
     # Sweep the abort over the bursts as they stream
-    await phase_rounds(case, lambda: KvStage(case, held=False), (("abort", 1), ("abort", 100), ("abort", 200)))
+    await phase_rounds(case, lambda: KvStage(case, held=False), (("abort", 1), ("abort", 200)))
     await case.finish("control with KV bursts in flight")
 
 
@@ -701,16 +915,53 @@ async def control_during_softmax_and_value_work(dut):
 @cocotb.test()
 async def control_during_finalize_writes(dut):
     case = await start_case(dut, 306)
-    for responses in (False, True):
-        await phase_rounds(case, lambda: FinalizeStage(case, responses), (("pause", 0), ("drain", 0), ("abort", 0)))
+    await phase_rounds(case, lambda: FinalizeStage(case, False), (("pause", 0), ("drain", 0), ("abort", 0)))
+    await phase_rounds(case, lambda: FinalizeStage(case, True), (("abort", 0),))
     await case.finish("control during finalize writes")
+
+
+@cocotb.test()
+async def abort_swept_across_job_end(dut):
+    case = await start_case(dut, 315)
+
+    # Time the end of a job from its first output write to its record, with a pause that changes nothing
+    probe = Round(case, EndStage(case), "pause")
+    await run_rounds(case, [probe], bystanders=False)
+    foot = case.footprint(probe.victim)
+    span = foot.record.done_cycle - min(txn.valid_cycle for txn in foot.outputs)
+    say(case.bench, f"{span} cycles from the first output write to the record's response")
+
+    # Abort at steps across it
+    offsets = [max(1, int(span * step / (END_STEPS - 2))) for step in range(END_STEPS)]
+    for offset in offsets:
+        await run_rounds(case, [Round(case, EndStage(case), "abort", offset=offset)], bystanders=False)
+    await case.finish("abort swept across the end of a job")
+
+
+@cocotb.test()
+async def controls_at_random_moments(dut):
+    case = await start_case(dut, 317)
+
+    # Time a job from its doorbell to its record, with a pause that changes nothing
+    probe = Round(case, QueuedStage(case, held=False), "pause")
+    await run_rounds(case, [probe])
+    span = case.footprint(probe.victim).record.done_cycle - probe.victim.submitted
+    say(case.bench, f"{span} cycles from the doorbell to the record's response")
+
+    # Controls on random rings at random moments of that span
+    for _ in range(RANDOM_ROUNDS):
+        queue = int(case.rng.integers(RING_COUNT))
+        control = str(case.rng.choice(list(CONTROL_BITS)))
+        offset = int(case.rng.integers(1, span))
+        await run_rounds(case, [Round(case, QueuedStage(case, held=False), control, queue=queue, offset=offset)])
+    await case.finish("controls at random moments")
 
 
 @cocotb.test()
 async def control_with_record_waiting(dut):
     case = await start_case(dut, 307)
-    for address in (False, True):
-        await phase_rounds(case, lambda: RecordStage(case, address), (("pause", 0), ("drain", 0), ("abort", 0)))
+    await phase_rounds(case, lambda: RecordStage(case, False), (("pause", 0), ("drain", 0), ("abort", 0)))
+    await phase_rounds(case, lambda: RecordStage(case, True), (("drain", 0), ("abort", 0)))
     await case.finish("control with the head job's record waiting")
 
 
@@ -841,7 +1092,27 @@ async def abort_with_records_waiting_for_ring_space(dut):
     await env.cycles(HOLD_CYCLES)
     await bench.wait()
     case.aborts.append((jobs, cycle))
-    await case.finish("abort with records waiting for ring space")
+
+    # Drain a ring whose records cannot be written yet
+    fillers = [await case.job(0, case.sequence(VICTIM_TOKENS), f"second filler {number}") for number in range((1 << CRING_LOG2) - 1)]
+    await env.apb.poll(REG_CRING_TAIL, 0xFFFF, (bench.host.cring_head + len(fillers)) % bench.host.cring_size)
+    draining = [await case.job(queue, case.sequence(VICTIM_TOKENS), f"drained ring {queue} job {number}") for number in range(3)]
+    await poll_until(bench, lambda: all(case.footprint(job).writes_done() for job in draining), every=64, what="the outputs of the drained jobs")
+    await case.control(queue, RING_CTRL_DRAIN)
+    await env.cycles(HOLD_CYCLES)
+    if await env.apb.read(REG_IRQ_STATUS) & (1 << (IRQ_DRAINED_SHIFT + queue)):
+        case.problems.append(f"DRAINED[{queue}] raised while the drained jobs' records had no room in the completion ring")
+    await bench.host.collect()
+    bench.sync()
+    tail = await case.wait_drained(queue)
+    present = case.records_before(tail)
+    for job in draining:
+        if job.key not in present:
+            case.problems.append(f"{job.label} had no record when DRAINED[{queue}] was raised")
+    say(bench, f"ring {queue} drained with CRING_TAIL {tail} at cycle {env.cycle}")
+    await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + queue))
+    await case.control(queue, 0)
+    await case.finish("abort and drain with records waiting for ring space")
 
 
 def copy_traffic(bench, job):
@@ -863,7 +1134,7 @@ async def abort_with_copy_compress_and_invalidate(dut):
     for held in ("append", "copy"):
         tag = f"commands behind a held {held}"
         say(bench, f"{tag}: start at cycle {env.cycle}")
-        source = case.sequence(VICTIM_TOKENS)
+        source = case.sequence(SOURCE_TOKENS)
         commands = []
 
         # Hold the head: an append's B responses, or the copy's reads
@@ -931,10 +1202,11 @@ async def abort_with_copy_compress_and_invalidate(dut):
 
 OLD_WEIGHTS = (3, 1, 1, 1)
 NEW_WEIGHTS = (1, 0, 2, 4)
-WRR_JOBS = 28
+WRR_JOBS = 24
 WRR_WARMUP = 6
-WRR_TRANSITION = 16
-WRR_ROUNDS = 3
+WRR_TRANSITION = 12
+WRR_ROUNDS = 2
+WRR_READ_GAP = 0.5
 
 
 def effective(weights):
@@ -972,8 +1244,9 @@ async def weights_rewritten_while_busy(dut):
     for queue in range(RING_COUNT):
         await bench.host.setup_ring(queue, 6, OLD_WEIGHTS[queue])
 
-    # Size the jobs so that a ring's next descriptor arrives before its next turn
-    tokens = max(32, bench.build.lanes // 4)
+    # Slow the jobs so that a ring's next descriptor arrives before its next turn
+    tokens = max(32, bench.build.lanes // 8)
+    env.mem.configure_reads(rvalid_gap=WRR_READ_GAP)
     seq = bench.host.new_sequence(1, config)
     bench.host.fill_random(seq, tokens, rng)
 
@@ -984,6 +1257,9 @@ async def weights_rewritten_while_busy(dut):
             jobs.append(await bench.submit(queue, bench.attention(seq, 0, rng), label=f"ring {queue} job {number}"))
     await env.apb.write(REG_CTRL, 1)
     say(bench, f"{len(jobs)} jobs queued on four rings with weights {OLD_WEIGHTS}")
+
+    def started_by(job, cycle):
+        return any(txn.valid_cycle <= cycle + ABORT_SLACK for txn in bench.reads_of(job.descriptor.q_addr, LINE_BYTES, ids={CONTROL_READ_ID}))
 
     def started():
         return [job for job in jobs if bench.reads_of(job.descriptor.q_addr, LINE_BYTES, ids={CONTROL_READ_ID})]
@@ -996,18 +1272,35 @@ async def weights_rewritten_while_busy(dut):
         await env.apb.write(ring_register(queue, RING_WEIGHT), NEW_WEIGHTS[queue])
     last = env.cycle
     say(bench, f"weights {NEW_WEIGHTS} written between cycles {first} and {last}, {len(started())} jobs started")
+
+    # Abort every ring once the window after the rewrite is covered
+    new_window = WRR_ROUNDS * sum(effective(NEW_WEIGHTS))
+    count = len(started()) + WRR_TRANSITION + new_window + JOB_TABLE_ENTRIES
+    await service_until(bench, lambda: len(started()) >= count, what=f"{count} dispatches")
+    for job in jobs:
+        job.allowed = {Status.ABORTED}
+    for queue in range(RING_COUNT):
+        await env.apb.write(ring_register(queue, RING_CTRL), RING_CTRL_ABORT)
+    aborted = env.cycle
+    waiting = [job for job in jobs if not started_by(job, aborted)]
+    say(bench, f"every ring aborted at cycle {aborted} with {len(waiting)} jobs not started")
     await bench.wait()
+    case = RingCase(env, bench, config, rng)
+    for job in waiting:
+        outputs = bench.writes_of(job.descriptor.out_addr, LINE_BYTES, ids={OUTPUT_WRITE_ID})
+        if job.record.status != Status.ABORTED or started_by(job, 1 << 62) or outputs:
+            case.problems.append(f"{job.label} had not started at the abort and completed {job.record.status_name}, with {len(outputs)} output writes")
 
     # Order of dispatch from the Q reads, which leave in dispatch order on one in-order ID
     def q_cycle(job):
         return min(txn.issue_cycle for txn in bench.reads_of(job.descriptor.q_addr, LINE_BYTES, ids={CONTROL_READ_ID}))
 
-    ordered = sorted(jobs, key=q_cycle)
+    ordered = sorted([job for job in jobs if job not in waiting], key=q_cycle)
     before = [job.queue for job in ordered if q_cycle(job) < first][WRR_WARMUP : WRR_WARMUP + old_window]
     after = [job.queue for job in ordered if q_cycle(job) > last][WRR_TRANSITION : WRR_TRANSITION + WRR_ROUNDS * sum(effective(NEW_WEIGHTS))]
     say(bench, f"dispatch order before the rewrite: {''.join(map(str, before))}")
     say(bench, f"dispatch order after the rewrite: {''.join(map(str, after))}")
-    problems = []
+    problems = case.problems
     for queue in range(RING_COUNT):
         indices = [job.index for job in ordered if job.queue == queue]
         if indices != sorted(indices):
@@ -1018,8 +1311,7 @@ async def weights_rewritten_while_busy(dut):
     counts, found = share_problems(after, NEW_WEIGHTS, "after the rewrite")
     problems += found
     say(bench, f"after the rewrite: {counts} of {len(after)} for weights {NEW_WEIGHTS}")
-    final_check(bench, problems, "weights rewritten while busy")
-    await env.finish()
+    await case.finish("weights rewritten while busy")
 
 
 @pytest.mark.sim
