@@ -3,7 +3,7 @@
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import entry_lines, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
+from helpers_ext import FenceCheck, entry_lines, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
 
 from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, OUTPUT_WRITE_ID, RECORD_WRITE_ID, raw_descriptor
 from sk_tb.host import (
@@ -1113,6 +1113,52 @@ async def abort_with_records_waiting_for_ring_space(dut):
     await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + queue))
     await case.control(queue, 0)
     await case.finish("abort and drain with records waiting for ring space")
+
+
+@cocotb.test()
+async def abort_of_invalidation_in_its_fence(dut):
+    case = await start_case(dut, 318)
+    env, bench = case.env, case.bench
+    queue = 3
+
+    # A job of ring 0 holds KV bursts of a sequence
+    stage = KvStage(case)
+    seq = case.sequence(VICTIM_TOKENS)
+    await stage.arm(0, seq)
+    reader = await case.job(0, seq, "ring 0 job with its KV bursts held")
+    await stage.enter(reader)
+
+    # An invalidation of that sequence on ring 3 must wait for them, with an attention job behind it
+    invalidation = await bench.submit(queue, InvalidateDescriptor(tag=bench.host.take_tag(), sequence=seq.sequence), label=f"invalidate sequence {seq.sequence}")
+    behind = await case.job(queue, case.sequence(VICTIM_TOKENS), "attention behind the invalidation")
+    await case.run_bystanders("invalidation in its fence", (1, 2))
+    deadline = env.cycle + 20_000
+    while case.behind(invalidation, await case.head(queue)):
+        assert env.cycle < deadline, f"{invalidation.label} not dispatched"
+        await env.cycles(16)
+    await case.control(queue, RING_CTRL_PAUSE)
+    head = await case.head(queue)
+    cycle = await case.control(queue, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+    say(bench, f"ring {queue} aborted at cycle {cycle} with HEAD {head} and the invalidation waiting for its fence")
+    invalidation.allowed = {Status.ABORTED}
+    behind.allowed = {Status.ABORTED}
+    await env.cycles(HOLD_CYCLES)
+    if invalidation.record is not None:
+        case.problems.append(f"{invalidation.label} completed while a burst it must wait for was held")
+    stage.release()
+    await service_until(bench, lambda: invalidation.record is not None and behind.record is not None, what="the records of ring 3")
+
+    # The dispatched invalidation keeps its own status and its fence
+    if invalidation.record.status != Status.SUCCESS:
+        case.problems.append(f"{invalidation.label} was dispatched before the abort and completed {invalidation.record.status_name}")
+    else:
+        case.problems += FenceCheck(bench, invalidation).problems
+    if not case.behind(behind, head):
+        case.aborts.append(([behind], cycle))
+    elif behind.record.status != Status.ABORTED:
+        case.problems.append(f"{behind.label} was queued at the abort and completed {behind.record.status_name}")
+    await case.control(queue, 0)
+    await case.finish("abort of an invalidation in its fence")
 
 
 def copy_traffic(bench, job):
