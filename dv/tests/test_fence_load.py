@@ -24,7 +24,7 @@ from helpers_ext import (
 from sk_model import codec
 
 from sk_tb.axi_mem import WritePortConfig
-from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, figure, targets_apply
+from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, KV_READ_IDS, figure, targets_apply
 from sk_tb.env import streaming_read_config
 from sk_tb.host import (
     CTRL_ENABLE,
@@ -112,6 +112,7 @@ async def invalidations_back_to_back(dut):
     seqs = [bench.host.new_sequence(number, config) for number in (1, 2, 3, 4)]
     for seq in seqs:
         bench.host.fill_random(seq, 256, rng)
+    stale = stale_rewrites(bench)
     problems = []
     fences = []
     largest = 0
@@ -197,8 +198,49 @@ async def invalidations_back_to_back(dut):
     for number, seq in enumerate(seqs):
         await bench.submit(number % 2, bench.attention(seq, 0, rng, qtok=2, start=0, end=seq.length, qpos0=seq.length - 2), label=f"read back sequence {seq.sequence}")
     await bench.wait()
-    figure(bench.log, f"fence latency with six invalidations queued on two rings under load: descriptor beat to record write {min(fences)} to {max(fences)} cycles")
+    phase(bench, f"{len(stale.answered)} line reads returned the entry from before a rewrite")
+    figure(bench.log, f"fence latency with seven invalidations queued on two rings under load: descriptor beat to record write {min(fences)} to {max(fences)} cycles")
     final_check(bench, problems, "invalidations back to back")
+    await env.finish()
+
+
+@cocotb.test()
+async def job_right_behind_invalidation(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(511)
+    config = SlotConfig(head_dim=head_dim_for_build(64), group=1, page=16)
+    await bench.program_slot(0, config)
+    background = bench.host.new_sequence(90, config)
+    bench.host.fill_random(background, 600, rng)
+    problems = []
+
+    for round_number, (every, loaded) in enumerate(((False, False), (True, False), (False, True), (True, True))):
+        # Cache a long table, then give its ID a new table with other data
+        sequence = 80 + round_number
+        retired = bench.host.new_sequence(sequence, config)
+        bench.host.fill_random(retired, 1024, rng)
+        await wait_jobs(bench, [await bench.submit(0, bench.attention(retired, 0, rng), label=f"round {round_number}: sequence {sequence} on its first table")])
+        fresh = bench.host.new_sequence(sequence, config)
+        bench.host.fill_random(fresh, 1024, rng)
+        if loaded:
+            await bench.submit(1, bench.attention(background, 0, rng, qtok=16, start=0, end=background.length, qpos0=background.length - 16), label=f"round {round_number}: background job")
+            await env.cycles(int(rng.integers(100, 400)))
+
+        # Announce the invalidation and the job behind it with one doorbell
+        target = None if every else sequence
+        label = invalidate_label(target)
+        phase(bench, f"round {round_number}: {label} and a job on the new table behind it{' under load' if loaded else ''}")
+        fence = bench.place(0, invalidate(bench, target), label=f"round {round_number}: {label}")
+        behind = await bench.submit(0, bench.attention(fresh, 0, rng, qtok=1, start=0, end=fresh.length, qpos0=fresh.length - 1), label=f"round {round_number}: sequence {sequence} on its new table, right behind {label}")
+        await wait_jobs(bench, [fence, behind])
+        check = FenceCheck(bench, fence)
+        problems += check.problems
+        for entry in retired.entries:
+            problems += frame_after(bench, entry.page, check.record_issue, f"first table of sequence {sequence}")
+            poison_frame(bench, entry.page)
+        phase(bench, f"round {round_number}: {behind.label} {behind.record.status_name}")
+    await bench.wait()
+    final_check(bench, problems, "job right behind an invalidation")
     await env.finish()
 
 
@@ -224,7 +266,9 @@ async def invalidation_across_lookahead(dut):
     await bench.wait_dispatched(jobs[0])
     await poll_until(bench, lambda: kv_reads_of_frame(bench, seq.entries[0].page), what="the first KV read")
 
-    # Move blocks ahead of the fetch, at the job boundaries and inside the ranges
+    # Move blocks ahead of the fetch, at the job boundaries and inside the ranges, with slow walks
+    stale = stale_rewrites(bench)
+    env.mem.add_delay(seq.bt_addr, seq.max_blocks * ENTRY_BYTES, LINE_DELAY, write=False)
     problems = []
     moves = []
     for number, block in enumerate((6, 12, 11, 18, 24, 30, 36)):
@@ -242,6 +286,7 @@ async def invalidation_across_lookahead(dut):
     for move in moves:
         if not kv_reads_of_frame(bench, move.new, after=after.submitted):
             problems.append(f"{after.label} never read the new frame {move.new} of block {move.block}")
+    phase(bench, f"{len(stale.answered)} line reads returned the entry from before a rewrite")
     windows = [move.fence.window for move in moves]
     figure(bench.log, f"fence latency with the fetch ahead across job boundaries: descriptor beat to record write {min(windows)} to {max(windows)} cycles")
     final_check(bench, problems, "invalidation across the lookahead")
@@ -371,7 +416,7 @@ class StaleLines:
 
     def __init__(self, env):
         self.env = env
-        self.reads = []
+        self.lines = {}
         self.answered = []
         self.read_beat = env.memory.read_beat
         env.memory.read_beat = self.beat
@@ -379,22 +424,37 @@ class StaleLines:
     def mark(self, address):
         """Take a snapshot for every read of the line that has not returned data yet."""
         base = address & ~(LINE_BYTES - 1)
+        marked = 0
         for txn in self.env.mem.r0.transactions(base, base + LINE_BYTES, ids={CONTROL_READ_ID}):
             if txn.first_cycle is None:
-                self.reads.append((txn, base, self.read_beat(base)))
-        return len(self.reads)
+                self.lines.setdefault((id(txn), base), self.read_beat(base))
+                marked += 1
+        return marked
 
     def beat(self, address):
         burst = self.env.mem.r0._active
-        if burst is not None:
-            for txn, base, data in self.reads:
-                if burst.txn is txn and address & ~(LINE_BYTES - 1) == base:
-                    self.answered.append(txn)
-                    return data
+        if burst is not None and burst.txn.id == CONTROL_READ_ID:
+            data = self.lines.get((id(burst.txn), address & ~(LINE_BYTES - 1)))
+            if data is not None:
+                self.answered.append(burst.txn)
+                return data
         return self.read_beat(address)
 
     def close(self):
         self.env.memory.read_beat = self.read_beat
+
+
+def stale_rewrites(bench):
+    """Let every line read in flight across a host rewrite of an entry return the old line."""
+    stale = StaleLines(bench.env)
+    write_entry = bench.host.write_entry
+
+    def rewrite(seq, block):
+        stale.mark(seq.bt_addr + ENTRY_BYTES * block)
+        write_entry(seq, block)
+
+    bench.host.write_entry = rewrite
+    return stale
 
 
 class AfterLine:
@@ -468,6 +528,88 @@ async def stale_walk_cut_by_invalidation(dut):
 
 
 @cocotb.test()
+async def growth_under_stale_walk(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(513)
+    config = SlotConfig(head_dim=head_dim_for_build(64), group=4, page=16)
+    await bench.program_slot(0, config)
+    stale = stale_rewrites(bench)
+    problems = []
+
+    for number, gap in enumerate((0, 40, 120, 250)):
+        seq = bench.host.new_sequence(110 + number, config)
+        bench.host.fill_random(seq, 6 * config.page, rng)
+
+        # Walk line 0 slowly while blocks 6 and 7 are still invalid
+        started = env.cycle
+        slow_line = env.mem.add_delay(seq.bt_addr, LINE_BYTES, 2 * LINE_DELAY, write=False)
+        first = await bench.submit(0, bench.attention(seq, 0, rng, qtok=2, start=0, end=seq.length, qpos0=seq.length - 2), label=f"round {number}: cold job over blocks 0 to 5")
+        walks = lambda: [txn for txn in bench.reads_of(seq.bt_addr, LINE_BYTES, ids={CONTROL_READ_ID}) if txn.issue_cycle >= started]
+        await poll_until(bench, walks, every=1, what="the line read")
+
+        # Grow the sequence into block 6 under the walk, then announce a job that needs it
+        answered = len(stale.answered)
+        bench.host.fill_random(seq, config.page, rng)
+        await env.cycles(gap)
+        second = await bench.submit(1, bench.attention(seq, 0, rng, qtok=2, start=5 * config.page, end=seq.length, qpos0=seq.length - 2), label=f"round {number}: job over blocks 5 and 6, {gap} cycles after the growth")
+        await wait_jobs(bench, [first, second])
+        env.mem.delays.remove(slow_line)
+        reads = walks()
+        phase(bench, f"round {number}: {len(reads)} line reads, {len(stale.answered) - answered} answered with the line from before the growth, {second.label} {second.record.status_name}")
+    await bench.wait()
+    final_check(bench, problems, "growth under a stale walk")
+    await env.finish()
+
+
+@cocotb.test()
+async def walk_error_behind_invalidation(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(512)
+    config = SlotConfig(head_dim=head_dim_for_build(64), group=4, page=16)
+    await bench.program_slot(0, config)
+    lines = LINE_BYTES // ENTRY_BYTES
+    problems = []
+
+    for number, (offset, whom) in enumerate(((0, "same"), (1, "other"), (2, "all"), (0, "other"), (4, "same"), (1, "all"))):
+        seq = bench.host.new_sequence(100 + number, config)
+        bench.host.fill_random(seq, lines * config.page, rng)
+
+        # Fail the next read of the line and slow it down
+        started = env.cycle
+        slow_line = env.mem.add_delay(seq.bt_addr, LINE_BYTES, LINE_DELAY, write=False)
+        error = env.mem.inject_error(seq.bt_addr, LINE_BYTES, write=False, ids={CONTROL_READ_ID}, bursts=1)
+        walker = await bench.submit(0, bench.attention(seq, 0, rng, qtok=2, start=0, end=seq.length, qpos0=seq.length - 2), label=f"round {number}: cold job whose line read fails")
+        walker.allowed = {Status.BUS_ERROR}
+        walks = lambda: [txn for txn in bench.reads_of(seq.bt_addr, LINE_BYTES, ids={CONTROL_READ_ID}) if txn.issue_cycle >= started]
+        await poll_until(bench, walks, every=1, what="the line read")
+
+        # Let the invalidation's descriptor beat follow the error response
+        sequence = {"same": seq.sequence, "other": 999, "all": None}[whom]
+        slot_address = bench.host.rings[1] + DESCRIPTOR_BYTES * bench.host.tails[1]
+        held = env.mem.add_delay(slot_address, DESCRIPTOR_BYTES, 0, write=False, hold=AfterLine(walks()[0], offset))
+        fence = await bench.submit(1, invalidate(bench, sequence), label=f"round {number}: {invalidate_label(sequence)} {offset} cycles behind the error")
+        await wait_jobs(bench, [walker, fence])
+        env.mem.delays.remove(slow_line)
+        env.mem.delays.remove(held)
+        env.mem.remove_error(error)
+        check = FenceCheck(bench, fence)
+        problems += check.problems
+        failed = walks()[0]
+        phase(bench, f"round {number}: line data at {failed.done_cycle} with response {failed.resp}, descriptor beat at {check.start}, {walker.label} {walker.record.status_name}")
+        if failed.resp == 0:
+            problems.append(f"round {number}: the first line read did not fail, so the case was not produced")
+        elif walker.record.status != Status.BUS_ERROR:
+            problems.append(f"{walker.label}: {walker.record.status_name}, but its line read returned SLVERR, which makes it a bus error")
+
+        # Walk the line again
+        reader = await bench.submit(0, bench.attention(seq, 0, rng, qtok=2, start=0, end=seq.length, qpos0=seq.length - 2), label=f"round {number}: job after the error")
+        await wait_jobs(bench, [reader])
+    await bench.wait()
+    final_check(bench, problems, "walk error behind an invalidation")
+    await env.finish()
+
+
+@cocotb.test()
 async def sequence_fence_across_heads(dut):
     env, bench = await start_bench(dut)
     rng = np.random.default_rng(508)
@@ -479,6 +621,7 @@ async def sequence_fence_across_heads(dut):
         seq = bench.host.new_sequence(sequence, config, layer=layer, kv_head=kv_head)
         bench.host.fill_random(seq, 160, rng)
         tables.append(seq)
+    stale = stale_rewrites(bench)
     problems = []
 
     def decode(seq):
@@ -529,6 +672,7 @@ async def sequence_fence_across_heads(dut):
     for number, seq in enumerate(tables):
         await bench.submit(number % 2, bench.attention(seq, 0, rng, qtok=2, start=0, end=seq.length, qpos0=seq.length - 2), label=f"read back sequence {seq.sequence} layer {seq.layer} head {seq.kv_head}")
     await bench.wait()
+    phase(bench, f"{len(stale.answered)} line reads returned the entry from before a rewrite")
     final_check(bench, problems, "sequence fence across layers and heads")
     await env.finish()
 
@@ -634,87 +778,114 @@ async def format_remap_between_jobs(dut):
     await env.finish()
 
 
-@cocotb.test()
-async def format_remap_during_job(dut):
+def frame_reads(bench, frame, after, ports=None):
+    start, end = frame_span(bench, frame)
+    return [txn for txn in bench.reads_of(start, end - start, ids=KV_READ_IDS, ports=ports) if txn.issue_cycle >= after]
+
+
+async def remap_round(bench, rng, config, number, kind, distance, source):
+    """Change one entry of a sequence while a long job reads it, by the host procedure; return the problems and the outcome."""
+    env = bench.env
+    seq = bench.host.new_sequence(50 + number, config)
+    bench.host.fill_random(seq, 384, rng)
+    if source.startswith("compressed"):
+        for block in range(len(seq.entries)):
+            k_rows, v_rows = block_rows(seq, block)
+            bench.host.set_compressed(seq, block, *codec.encode_planes(np.stack([k_rows.ravel(), v_rows.ravel()])))
+
+    # Slow both planes, or only K so that the V plane runs ahead
+    delays = []
+    skew = source.endswith("slow K")
+    for entry in seq.entries:
+        start, end = frame_span(bench, entry.page)
+        delays.append(env.mem.add_delay(start, end - start, 3 * SLOW_KV if skew else SLOW_KV, write=False, port="r0" if skew else None))
+
+    # Start a long job, then find the block its fetch has reached
+    job = await bench.submit(0, bench.attention(seq, 0, rng, qtok=1, start=0, end=seq.length, qpos0=seq.length - 1), label=f"round {number}: long job over {source} pages")
+    job.allowed = {"moved": set(), "invalid": {Status.INVALID_TRANSLATION}}.get(kind, {Status.FORMAT_MISMATCH})
+    reach = int(rng.integers(1, 3))
+    await poll_until(bench, lambda: kv_reads_of_frame(bench, seq.entries[reach].page, after=job.submitted), every=4, what=f"the reads of block {reach}")
+    ports = (env.mem.r0,) if skew else None
+    reached = max(block for block, entry in enumerate(seq.entries) if frame_reads(bench, entry.page, job.submitted, ports))
+    block = min(reached + distance, len(seq.entries) - 1)
+
+    # Put the block in another format in a new frame, move its compressed planes as they are or one line longer, or free it
+    k_rows, v_rows = block_rows(seq, block)
+    current = seq.entries[block]
+    old = current.page
+    frame = old if kind == "invalid" else bench.host.pages.alloc()
+    if kind == "compressed":
+        k_stream, v_stream = codec.encode_planes(np.stack([k_rows.ravel(), v_rows.ravel()]))
+        bench.host.memory.write(bench.host.pages.plane_address(frame, 0), k_stream)
+        bench.host.memory.write(bench.host.pages.plane_address(frame, 1), v_stream)
+        entry = (PageFormat.COMPRESSED, len(k_stream) // LINE_BYTES, len(v_stream) // LINE_BYTES)
+    elif kind == "FP8":
+        write_block(bench, seq, block, frame, to_e4m3_bits(bf16_bits_to_f64(k_rows)), to_e4m3_bits(bf16_bits_to_f64(v_rows)))
+        entry = (PageFormat.FP8, 0, 0)
+    elif kind == "invalid":
+        current.valid = False
+        entry = (current.format, current.k_lines, current.v_lines)
+    else:
+        extra = int(kind == "longer")
+        for plane, lines in ((0, current.k_lines), (1, current.v_lines)):
+            stream = bench.host.memory.read(bench.host.pages.plane_address(current.page, plane), lines * LINE_BYTES)
+            bench.host.memory.write(bench.host.pages.plane_address(frame, plane), stream + bytes(extra * LINE_BYTES))
+        entry = (PageFormat.COMPRESSED, current.k_lines + extra, current.v_lines + extra)
+    partly = frame_reads(bench, old, job.submitted, ports)
+    current.page = frame
+    current.format, current.k_lines, current.v_lines = entry
+    bench.host.write_entry(seq, block)
+    sequence = seq.sequence if number % 2 == 0 else None
+    fence = await bench.submit(1, invalidate(bench, sequence), label=f"round {number}: {invalidate_label(sequence)} after block {block} went {kind}")
+    phase(bench, f"round {number}: block {block} went {kind} with the fetch at block {reached}, {len(partly)} bursts of it already issued")
+    await wait_jobs(bench, [job, fence])
+    for delay in delays:
+        env.mem.delays.remove(delay)
+    check = FenceCheck(bench, fence)
+    problems = check.problems + frame_after(bench, old, check.record_issue, f"block {block} of round {number}")
+    poison_frame(bench, old)
+    phase(bench, f"round {number}: {job.label} {job.record.status_name}, fence record at {check.record_issue}")
+
+    # Run the sequence once more over its new entry
+    after = await bench.submit(0, bench.attention(seq, 0, rng, qtok=1, start=0, end=seq.length, qpos0=seq.length - 1), label=f"round {number}: job after the change")
+    await wait_jobs(bench, [after])
+    return problems, f"{kind} at distance {distance} over {source} pages: {job.record.status_name}, then {after.record.status_name}"
+
+
+async def remap_rounds(dut, seed, rounds, what):
     env, bench = await start_bench(dut)
-    rng = np.random.default_rng(506)
+    rng = np.random.default_rng(seed)
     config = SlotConfig(head_dim=head_dim_for_build(128), group=8, page=64)
     await bench.program_slot(0, config)
     problems = []
     outcomes = []
-
-    # Rounds: new format, blocks ahead of the fetch, source pages
-    rounds = (
-        ("compressed", 4, "raw"),
-        ("FP8", 4, "raw"),
-        ("compressed", 0, "raw"),
-        ("FP8", 0, "raw"),
-        ("moved", 0, "compressed"),
-        ("longer", 0, "compressed"),
-        ("moved", 2, "compressed"),
-    )
-    for round_number, (kind, distance, source) in enumerate(rounds):
-        seq = bench.host.new_sequence(50 + round_number, config)
-        bench.host.fill_random(seq, 512, rng)
-        if source == "compressed":
-            for number in range(len(seq.entries)):
-                k_rows, v_rows = block_rows(seq, number)
-                bench.host.set_compressed(seq, number, *codec.encode_planes(np.stack([k_rows.ravel(), v_rows.ravel()])))
-        delays = []
-        for entry in seq.entries:
-            start, end = frame_span(bench, entry.page)
-            delays.append(env.mem.add_delay(start, end - start, SLOW_KV, write=False))
-
-        # Start a long job, then find the block its fetch has reached
-        job = await bench.submit(0, bench.attention(seq, 0, rng, qtok=1, start=0, end=seq.length, qpos0=seq.length - 1), label=f"round {round_number}: long job over {source} pages")
-        if kind != "moved":
-            job.allowed = {Status.FORMAT_MISMATCH}
-        reach = int(rng.integers(2, 5))
-        await poll_until(bench, lambda: kv_reads_of_frame(bench, seq.entries[reach].page, after=job.submitted), every=4, what=f"the reads of block {reach}")
-        reached = max(block for block, entry in enumerate(seq.entries) if kv_reads_of_frame(bench, entry.page, after=job.submitted))
-        block = min(reached + distance, len(seq.entries) - 1)
-
-        # Put the block in another format in a new frame, or move its compressed planes as they are or one line longer
-        k_rows, v_rows = block_rows(seq, block)
-        frame = bench.host.pages.alloc()
-        current = seq.entries[block]
-        if kind == "compressed":
-            k_stream, v_stream = codec.encode_planes(np.stack([k_rows.ravel(), v_rows.ravel()]))
-            bench.host.memory.write(bench.host.pages.plane_address(frame, 0), k_stream)
-            bench.host.memory.write(bench.host.pages.plane_address(frame, 1), v_stream)
-            entry = (PageFormat.COMPRESSED, len(k_stream) // LINE_BYTES, len(v_stream) // LINE_BYTES)
-        elif kind == "FP8":
-            write_block(bench, seq, block, frame, to_e4m3_bits(bf16_bits_to_f64(k_rows)), to_e4m3_bits(bf16_bits_to_f64(v_rows)))
-            entry = (PageFormat.FP8, 0, 0)
-        else:
-            extra = int(kind == "longer")
-            for plane, lines in ((0, current.k_lines), (1, current.v_lines)):
-                stream = bench.host.memory.read(bench.host.pages.plane_address(current.page, plane), lines * LINE_BYTES)
-                bench.host.memory.write(bench.host.pages.plane_address(frame, plane), stream + bytes(extra * LINE_BYTES))
-            entry = (PageFormat.COMPRESSED, current.k_lines + extra, current.v_lines + extra)
-        old = seq.entries[block].page
-        partly = [txn for txn in kv_reads_of_frame(bench, old, after=job.submitted)]
-        seq.entries[block].page = frame
-        seq.entries[block].format, seq.entries[block].k_lines, seq.entries[block].v_lines = entry
-        bench.host.write_entry(seq, block)
-        fence = await bench.submit(1, invalidate(bench, seq.sequence if round_number % 2 == 0 else None), label=f"round {round_number}: invalidation after block {block} went {kind}")
-        phase(bench, f"round {round_number}: block {block} went {kind} with the fetch at block {reached}, {len(partly)} bursts of it already issued")
-        await wait_jobs(bench, [job, fence])
-        for delay in delays:
-            env.mem.delays.remove(delay)
-        check = FenceCheck(bench, fence)
-        problems += check.problems + frame_after(bench, old, check.record_issue, f"block {block} of round {round_number}")
-        poison_frame(bench, old)
-        outcomes.append(f"{kind} at distance {distance} over {source} pages: {job.record.status_name}")
-        phase(bench, f"round {round_number}: {job.label} {job.record.status_name}, fence record at {check.record_issue}")
-
-        # Run the sequence once more over its new entry
-        after = await bench.submit(0, bench.attention(seq, 0, rng, qtok=2, start=0, end=seq.length, qpos0=seq.length - 2), label=f"round {round_number}: job after the change")
-        await wait_jobs(bench, [after])
+    for number, (kind, distance, source) in enumerate(rounds):
+        found, outcome = await remap_round(bench, rng, config, number, kind, distance, source)
+        problems += found
+        outcomes.append(outcome)
     bench.log.info("outcomes: %s", outcomes)
     await bench.wait()
-    final_check(bench, problems, "format remap during a job")
+    final_check(bench, problems, what)
     await env.finish()
+
+
+@cocotb.test()
+async def format_remap_during_job(dut):
+    # Rounds: new format, blocks ahead of the fetch, source pages
+    rounds = (
+        ("FP8", 3, "raw"),
+        ("compressed", 0, "raw"),
+        ("moved", 0, "compressed"),
+        ("longer", 0, "compressed"),
+        ("moved", 0, "compressed with slow K"),
+    )
+    await remap_rounds(dut, 506, rounds, "format remap during a job")
+
+
+@cocotb.test()
+async def entry_freed_during_job(dut):
+    rounds = (("invalid", 4, "raw"), ("invalid", 0, "raw"), ("invalid", 1, "compressed"), ("invalid", 0, "compressed"))
+    await remap_rounds(dut, 510, rounds, "entry freed during a job")
 
 
 def log_marks(bench):
@@ -755,6 +926,7 @@ async def migration_in_decode_target_run(dut):
         bench.host.fill_random(seq, context, rng)
         seqs.append(seq)
     queries = [bench.query(rng, 0, 1) for _ in seqs]
+    stale = stale_rewrites(bench)
     shape = f"decode D={config.head_dim} G=8 P=16, {context:,}-token contexts, 8 sequences on 2 rings"
 
     # Run without migration
@@ -779,6 +951,7 @@ async def migration_in_decode_target_run(dut):
         for before, after in zip(plain, moved):
             problems += same_outputs(bench, before, after, config.group, config.head_dim)
         problems += queue.problems()
+    phase(bench, f"{len(stale.answered)} line reads returned the entry from before a rewrite")
     if not targets_apply(bench.build):
         bench.log.info("this build runs a %d-token context and reports its figures only", context)
     final_check(bench, problems, "migration in the decode target run")
