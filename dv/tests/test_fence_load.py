@@ -30,8 +30,11 @@ from sk_tb.host import (
     CTRL_ENABLE,
     DESCRIPTOR_BYTES,
     ENTRY_BYTES,
+    IRQ_DRAINED_SHIFT,
     LINE_BYTES,
     REG_CTRL,
+    REG_IRQ_STATUS,
+    RING_CTRL_DRAIN,
     CompressDescriptor,
     CopyDescriptor,
     InvalidateDescriptor,
@@ -241,6 +244,76 @@ async def job_right_behind_invalidation(dut):
         phase(bench, f"round {round_number}: {behind.label} {behind.record.status_name}")
     await bench.wait()
     final_check(bench, problems, "job right behind an invalidation")
+    await env.finish()
+
+
+@cocotb.test()
+async def drain_with_fences_open(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(514)
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=8, page=16)
+    await bench.program_slot(0, config)
+    seqs = [bench.host.new_sequence(number, config) for number in (120, 121)]
+    for seq in seqs:
+        bench.host.fill_random(seq, 256, rng)
+    problems = []
+    bit = 1 << (IRQ_DRAINED_SHIFT + 2)
+
+    for round_number in range(2):
+        # Copy a block of each sequence, then load both with slow KV reads
+        phase(bench, f"round {round_number}: slow jobs on rings 0 and 1, three invalidations on ring 2 and a drain")
+        moved = []
+        for seq in seqs:
+            block = int(rng.integers(0, len(seq.entries)))
+            target = bench.host.pages.alloc()
+            copy = await bench.submit(3, copy_block(bench, seq, block, target), label=f"round {round_number}: copy of sequence {seq.sequence} block {block}")
+            moved.append((seq, block, seq.entries[block].page, target, copy))
+        await wait_jobs(bench, [copy for *_, copy in moved])
+        delays = []
+        for number, seq in enumerate(seqs):
+            for entry in seq.entries:
+                start, end = frame_span(bench, entry.page)
+                delays.append(env.mem.add_delay(start, end - start, OVERLAP_DELAY, write=False))
+            await bench.submit(number, bench.attention(seq, 0, rng, qtok=2, start=0, end=seq.length, qpos0=seq.length - 2), label=f"round {round_number}: slow job of sequence {seq.sequence}")
+        await env.cycles(int(rng.integers(300, 900)))
+
+        # Rewrite, announce the invalidations together and request the drain at once
+        for seq, block, _, target, _ in moved:
+            seq.entries[block].page = target
+            bench.host.write_entry(seq, block)
+        targets = (seqs[0].sequence, None, seqs[1].sequence) if round_number == 0 else (None, seqs[1].sequence, seqs[0].sequence)
+        fences = [bench.place(2, invalidate(bench, sequence), label=f"round {round_number}: {invalidate_label(sequence)} before the drain") for sequence in targets]
+        await bench.host.doorbell(2)
+        await bench.host.set_ring_control(2, RING_CTRL_DRAIN)
+        deadline = env.cycle + 200_000
+        while not await env.apb.read(REG_IRQ_STATUS) & bit:
+            assert env.cycle < deadline, f"round {round_number}: DRAINED[2] not raised"
+            await env.cycles(4)
+        drained = env.cycle
+        await wait_jobs(bench, fences)
+        await bench.wait()
+        for delay in delays:
+            env.mem.delays.remove(delay)
+
+        # Check the drain against the record writes, then the fences and the old frames
+        checks = [FenceCheck(bench, fence) for fence in fences]
+        last = max(check.record_done for check in checks)
+        phase(bench, f"round {round_number}: DRAINED[2] seen at cycle {drained}, last invalidation record B at {last}, windows {[check.window for check in checks]}")
+        if drained < max(check.record_issue for check in checks):
+            problems.append(f"round {round_number}: DRAINED[2] seen at cycle {drained}, before the record write of an invalidation announced before the drain")
+        for check in checks:
+            problems += check.problems
+        for seq, block, old, _, _ in moved:
+            bound = min(check.record_issue for check, sequence in zip(checks, targets) if sequence in (None, seq.sequence))
+            problems += frame_after(bench, old, bound, f"sequence {seq.sequence} block {block}")
+            poison_frame(bench, old)
+        await bench.host.set_ring_control(2, 0)
+
+    # Read both sequences back
+    for number, seq in enumerate(seqs):
+        await bench.submit(number, bench.attention(seq, 0, rng, qtok=2, start=0, end=seq.length, qpos0=seq.length - 2), label=f"read back sequence {seq.sequence}")
+    await bench.wait()
+    final_check(bench, problems, "drain with fences open")
     await env.finish()
 
 
