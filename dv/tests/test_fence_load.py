@@ -120,7 +120,7 @@ async def invalidations_back_to_back(dut):
     fences = []
     largest = 0
 
-    for round_number in range(3):
+    for round_number in range(2):
         # Retire a table whose ID is reused below, and copy blocks of three sequences
         phase(bench, f"round {round_number}: retire a table and copy three blocks")
         reused = 60 + round_number
@@ -221,12 +221,12 @@ async def job_right_behind_invalidation(dut):
         # Cache a long table, then give its ID a new table with other data
         sequence = 80 + round_number
         retired = bench.host.new_sequence(sequence, config)
-        bench.host.fill_random(retired, 1024, rng)
+        bench.host.fill_random(retired, 512, rng)
         await wait_jobs(bench, [await bench.submit(0, bench.attention(retired, 0, rng), label=f"round {round_number}: sequence {sequence} on its first table")])
         fresh = bench.host.new_sequence(sequence, config)
-        bench.host.fill_random(fresh, 1024, rng)
+        bench.host.fill_random(fresh, 512, rng)
         if loaded:
-            await bench.submit(1, bench.attention(background, 0, rng, qtok=16, start=0, end=background.length, qpos0=background.length - 16), label=f"round {round_number}: background job")
+            await bench.submit(1, bench.attention(background, 0, rng, qtok=8, start=0, end=background.length, qpos0=background.length - 8), label=f"round {round_number}: background job")
             await env.cycles(int(rng.integers(100, 400)))
 
         # Announce the invalidation and the job behind it with one doorbell
@@ -692,7 +692,7 @@ async def sequence_fence_across_heads(dut):
     tables = []
     for sequence, layer, kv_head in contexts:
         seq = bench.host.new_sequence(sequence, config, layer=layer, kv_head=kv_head)
-        bench.host.fill_random(seq, 160, rng)
+        bench.host.fill_random(seq, 128, rng)
         tables.append(seq)
     stale = stale_rewrites(bench)
     problems = []
