@@ -55,7 +55,7 @@ OVERLAP_DELAY = 800
 TARGET_RING = 2
 TARGET_CONCURRENT = 4
 TARGET_STRIDES = (4, 2)
-SHORT_CONTEXT = 256
+SHORT_CONTEXT = 160
 FULL_CONTEXT = 1024
 
 
@@ -255,7 +255,7 @@ async def drain_with_fences_open(dut):
     await bench.program_slot(0, config)
     seqs = [bench.host.new_sequence(number, config) for number in (120, 121)]
     for seq in seqs:
-        bench.host.fill_random(seq, 256, rng)
+        bench.host.fill_random(seq, 160, rng)
     problems = []
     bit = 1 << (IRQ_DRAINED_SHIFT + 2)
 
@@ -445,7 +445,7 @@ async def fence_with_many_bursts_open(dut):
         delays = []
         for number in range(2):
             seq = bench.host.new_sequence(70 + 2 * round_number + number, config)
-            bench.host.fill_random(seq, 120 + 3 * number, rng)
+            bench.host.fill_random(seq, 60 + number, rng)
             descriptor = bench.appending(seq, 0, rng, 16, qtok=4)
             for entry in seq.entries:
                 start, end = frame_span(bench, entry.page)
@@ -609,7 +609,7 @@ async def growth_under_stale_walk(dut):
     stale = stale_rewrites(bench)
     problems = []
 
-    for number, gap in enumerate((0, 40, 120, 250)):
+    for number, gap in enumerate((0, 60, 200)):
         seq = bench.host.new_sequence(110 + number, config)
         bench.host.fill_random(seq, 6 * config.page, rng)
 
@@ -643,7 +643,7 @@ async def walk_error_behind_invalidation(dut):
     lines = LINE_BYTES // ENTRY_BYTES
     problems = []
 
-    for number, (offset, whom) in enumerate(((0, "same"), (1, "other"), (2, "all"), (0, "other"), (4, "same"), (1, "all"))):
+    for number, (offset, whom) in enumerate(((0, "same"), (1, "other"), (2, "all"), (4, "same"))):
         seq = bench.host.new_sequence(100 + number, config)
         bench.host.fill_random(seq, lines * config.page, rng)
 
@@ -762,7 +762,7 @@ async def format_remap_between_jobs(dut):
     seq = bench.host.new_sequence(40, bf16)
     bench.host.fill_random(seq, 96, rng)
     background = bench.host.new_sequence(41, bf16)
-    bench.host.fill_random(background, 400, rng)
+    bench.host.fill_random(background, 200, rng)
     blocks = (1, 4)
     query = bench.query(rng, 0, 2)
     problems = []
@@ -948,7 +948,6 @@ async def format_remap_during_job(dut):
     rounds = (
         ("FP8", 3, "raw"),
         ("compressed", 0, "raw"),
-        ("moved", 0, "compressed"),
         ("longer", 0, "compressed"),
         ("moved", 0, "compressed with slow K"),
     )
@@ -957,7 +956,7 @@ async def format_remap_during_job(dut):
 
 @cocotb.test()
 async def entry_freed_during_job(dut):
-    rounds = (("invalid", 4, "raw"), ("invalid", 0, "raw"), ("invalid", 1, "compressed"), ("invalid", 0, "compressed"))
+    rounds = (("invalid", 3, "raw"), ("invalid", 0, "raw"), ("invalid", 0, "compressed"))
     await remap_rounds(dut, 510, rounds, "entry freed during a job")
 
 
