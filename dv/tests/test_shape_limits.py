@@ -139,6 +139,65 @@ async def sixty_four_rows_across_pages(dut):
     await env.finish()
 
 
+# Odd group sizes and row counts
+
+
+@cocotb.test()
+async def odd_groups_and_row_counts(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(611)
+    head_dim = head_dim_for_build(256)
+    slots = {
+        0: SlotConfig(head_dim=head_dim, group=7, page=32, causal=True),
+        1: SlotConfig(head_dim=head_dim, group=13, page=16, causal=True, window=1),
+        2: SlotConfig(head_dim=head_dim, group=3, page=64, window=20),
+        3: SlotConfig(head_dim=head_dim, group=15, page=32),
+        4: SlotConfig(head_dim=head_dim, group=5, page=16, causal=True, window=7),
+        5: SlotConfig(head_dim=head_dim, group=4, page=16, causal=True),
+    }
+    for slot, config in slots.items():
+        await bench.program_slot(slot, config)
+    sequences = {}
+    for page in (16, 32, 64):
+        slot = next(slot for slot, config in slots.items() if config.page == page)
+        sequences[page] = bench.host.new_sequence(20 + page, slots[slot])
+        bench.host.fill_random(sequences[page], 140, rng)
+        bench.poison_rows(sequences[page], 140, -(-140 // page) * page)
+
+    # 63, 52, 48, 60 and 60 rows, with query tokens and window edges across page edges
+    shapes = [
+        (0, 9, 40, 80, 60),
+        (0, 1, 0, 140, 139),
+        (1, 4, 40, 56, 46),
+        (1, 4, 56, 72, 62),
+        (2, 16, 100, 140, 120),
+        (2, 5, 30, 70, 60),
+        (3, 4, 60, 100, 95),
+        (4, 12, 30, 60, 42),
+        (4, 12, 110, 140, 125),
+    ]
+    jobs = []
+    for number, (slot, qtok, start, end, qpos0) in enumerate(shapes):
+        config = slots[slot]
+        label = f"G={config.group} x {qtok} causal={int(config.causal)} W={config.window} P={config.page} over [{start}, {end}) from {qpos0}"
+        jobs.append((number % 4, job_at(bench, sequences[config.page], slot, rng, qtok, start, end, qpos0), label))
+    progress(f"{len(jobs)} jobs with groups of 3, 5, 7, 13 and 15")
+    await submit_all(bench, jobs, rng, max_gap=200)
+
+    # Appends whose range holds the new rows alone, and 64 rows that append 16 across a page edge
+    grown = bench.host.new_sequence(30, slots[5])
+    bench.host.fill_random(grown, 40, rng)
+    only_new = bench.appending(grown, 1, rng, 5, qtok=4, start=40)
+    await bench.submit(0, only_new, label="G=13 x 4 window 1 over [40, 45), the five rows it appends")
+    full = bench.appending(grown, 5, rng, 16, qtok=16, start=20)
+    await bench.submit(0, full, label="G=4 x 16 over [20, 61) appends 45 to 60")
+    await bench.submit(0, job_at(bench, grown, 4, rng, 12, 30, 61, 49), label="G=5 x 12 reads the appended rows")
+    await bench.wait()
+    progress(f"{len(bench.jobs)} records by cycle {env.cycle}")
+    final_check(bench, [], "odd groups and row counts")
+    await env.finish()
+
+
 # Range edges at every row of a page
 
 
@@ -269,9 +328,9 @@ async def start_top_positions(dut, seed):
     for slot, config in slots.items():
         await bench.program_slot(slot, config)
 
-    # Block tables far above the buffers, reaching blocks near 2^32 / P, the top row of each context poisoned
-    short = SparseContext(bench, 0x0101, slots[0], bt_addr=0x2_0000_0000)
-    wide = SparseContext(bench, 0x0102, slots[2], bt_addr=0x3_0000_0000)
+    # Block tables far above the buffers, so that the entries of blocks near 2^32 / P carry into bit 32, the top row of each context poisoned
+    short = SparseContext(bench, 0x0101, slots[0], bt_addr=0x2_C000_0000)
+    wide = SparseContext(bench, 0x0102, slots[2], bt_addr=0x4_F000_0000)
     short.fill(TOP_POSITION - 300, TOP_POSITION + 1, rng)
     short.fill(LOW_ALIAS, LOW_ALIAS + 8 * 16, rng)
     wide.fill(TOP_POSITION - 400, TOP_POSITION + 1, rng)
@@ -516,6 +575,34 @@ async def addresses_at_the_top(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def frame_shift_at_its_maximum(dut):
+    env = await TopEnv(dut).start()
+    bench = TrackedBench(env, frame_shift=63, kv_base=0, frame_count=2)
+    bench.host.pages.free_frames = [1, 0]
+    await bench.setup()
+    rng = np.random.default_rng(612)
+    config = SlotConfig(head_dim=head_dim_for_build(256), group=8, page=64, causal=True)
+    await bench.program_slot(0, config)
+
+    # Frames 0 and 1 at 0 and 2^63, each V plane 2^62 above its K plane
+    seq = bench.host.new_sequence(1, config, max_tokens=128)
+    bench.host.fill_random(seq, 112, rng)
+    planes = [hex(bench.host.pages.plane_address(entry.page, plane)) for entry in seq.entries for plane in (0, 1)]
+    progress(f"FRAME_SHIFT 63, planes at {planes}")
+    jobs = [
+        (0, job_at(bench, seq, 0, rng, 2, 0, 112, 110), "whole context over both frames"),
+        (1, job_at(bench, seq, 0, rng, 8, 60, 70, 62), "tokens 60 to 69 across the frame edge"),
+    ]
+    await submit_all(bench, jobs, rng)
+    grow = bench.appending(seq, 0, rng, 16, qtok=4, start=64)
+    await bench.submit(2, grow, label="append 112 to 127 into frame 1")
+    await bench.wait()
+    progress(f"{len(bench.jobs)} records by cycle {env.cycle}")
+    final_check(bench, [], "frame shift at its maximum")
+    await env.finish()
+
+
 # Smallest rings
 
 
@@ -579,7 +666,21 @@ async def start_largest(dut):
     bench = TrackedBench(env, frame_shift=frame_shift_for([WIDEST]))
     await bench.setup(ring_log2=LARGEST_RING_LOG2, cring_log2=LARGEST_RING_LOG2)
     bench.log.setLevel("WARNING")
+    bench.host.log.setLevel("WARNING")
     return env, bench
+
+
+async def take_records(bench, count, timeout_cycles, every=2_000):
+    """Poll CRING_TAIL until count records have been read, without a pass over every job per record."""
+    deadline = bench.env.cycle + timeout_cycles
+    reported = 0
+    while len(bench.host.records) < count:
+        assert bench.env.cycle < deadline, f"{len(bench.host.records)} of {count} records after {timeout_cycles} cycles ({bench.env.describe()})"
+        await bench.env.cycles(every)
+        await bench.collect()
+        if len(bench.host.records) >= reported + 8192:
+            reported = len(bench.host.records)
+            progress(f"{reported} of {count} records by cycle {bench.env.cycle}")
 
 
 def filler(bench, number, rng):
@@ -659,7 +760,8 @@ async def largest_rings_wrap(dut):
         placed += count
         jobs.append(await bench.submit(0, job_at(bench, seq, 0, rng, 1, 0, 40, 39), label=f"attention after {placed} fillers"))
         progress(f"{len(jobs)} descriptors announced by cycle {env.cycle}, {len(bench.host.records)} records")
-    await bench.wait(timeout_cycles=400_000)
+    await take_records(bench, len(jobs), timeout_cycles=20 * total + 200_000)
+    await bench.wait(timeout_cycles=10_000)
     tail = await env.apb.read(REG_CRING_TAIL) & 0xFFFF
     problems = []
     if tail != len(jobs) % LARGEST_RING:
@@ -671,7 +773,8 @@ async def largest_rings_wrap(dut):
 
 def shape_cases(regress):
     names = [name for name in cocotb_tests(__file__) if (name in REGRESS_ONLY) == regress]
-    return [pytest.param(named_build(build), name, id=f"{build}-{name}") for build in case_builds() for name in names]
+    builds = os.environ.get("SK_REGRESS_BUILDS", "default small").split() if regress else case_builds()
+    return [pytest.param(named_build(build), name, id=f"{build}-{name}") for build in builds for name in names]
 
 
 @pytest.mark.sim
