@@ -46,7 +46,7 @@ LONG_TOKENS = 4096
 LONGEST_TOKENS = 16384
 REGRESS_ONLY = ("longest_context", "largest_rings_wrap")
 
-# Descriptor reads answered at once, so that thousands of short descriptors pass quickly
+# Answer reads within two cycles, so that thousands of short descriptors pass quickly
 FAST_READS = ReadPortConfig(latency=2)
 
 
@@ -89,12 +89,12 @@ async def sixty_four_rows_across_pages(dut):
     for slot, config in slots.items():
         await bench.program_slot(slot, config)
 
-    # One context of 300 tokens, the rest of its last page poisoned
+    # Fill one context of 300 tokens and poison the rest of its last page
     seq = bench.host.new_sequence(1, slots[0])
     bench.host.fill_random(seq, 300, rng)
     bench.poison_rows(seq, 300, 320)
 
-    # Query tokens and window edges that straddle the page edges at 64, 128, 192 and 256
+    # Straddle the page edges at 64, 128, 192 and 256 with query tokens and window edges
     shapes = [
         (0, 4, 64, 160, 126),
         (0, 4, 32, 64, 61),
@@ -120,7 +120,7 @@ async def sixty_four_rows_across_pages(dut):
     progress(f"{len(jobs)} jobs of 64 and 16 rows at D={head_dim} on 64-token pages")
     await submit_all(bench, [jobs[index] for index in order], rng, max_gap=300)
 
-    # Appends that straddle a page edge, then jobs that read them, all on ring 3
+    # Append across a page edge, then read the rows back, all on ring 3
     grown = bench.host.new_sequence(2, slots[3])
     bench.host.fill_random(grown, 184, rng)
     append_single = bench.appending(grown, 3, rng, 16, qtok=16)
@@ -164,7 +164,7 @@ async def odd_groups_and_row_counts(dut):
         bench.host.fill_random(sequences[page], 140, rng)
         bench.poison_rows(sequences[page], 140, -(-140 // page) * page)
 
-    # 63, 52, 48, 60 and 60 rows, with query tokens and window edges across page edges
+    # Run 63, 52, 48, 60 and 60 rows, with query tokens and window edges across page edges
     shapes = [
         (0, 9, 40, 80, 60),
         (0, 1, 0, 140, 139),
@@ -184,7 +184,7 @@ async def odd_groups_and_row_counts(dut):
     progress(f"{len(jobs)} jobs with groups of 3, 5, 7, 13 and 15")
     await submit_all(bench, jobs, rng, max_gap=200)
 
-    # Appends whose range holds the new rows alone, and 64 rows that append 16 across a page edge
+    # Append with a range of the new rows alone, then 16 rows across a page edge from 64 rows
     grown = bench.host.new_sequence(30, slots[5])
     bench.host.fill_random(grown, 40, rng)
     only_new = bench.appending(grown, 1, rng, 5, qtok=4, start=40)
@@ -220,14 +220,14 @@ async def range_edges_within_a_page(dut):
         bench.host.fill_random(seq, 4 * page, rng)
         jobs = []
 
-        # Every start and every end position of one page, on 16- and 64-token pages
+        # Move the start and then the end over every row of a page, on 16- and 64-token pages
         if page != 32:
             for start in range(page, 2 * page):
                 jobs.append((start % 4, job_at(bench, seq, plain[page], rng, 1, start, 3 * page - 1, 3 * page - 2), f"P={page} [{start}, {3 * page - 1})"))
             for end in range(2 * page + 1, 3 * page + 1):
                 jobs.append((end % 4, job_at(bench, seq, plain[page], rng, 1, page + 1, end, end - 1), f"P={page} [{page + 1}, {end})"))
 
-        # Single tokens on both sides of each page edge, seen and masked by the causal query
+        # Read single tokens on both sides of each page edge, seen and masked by a causal query
         for edge in (page, 2 * page, 3 * page):
             for position in (edge - 1, edge):
                 jobs.append((0, job_at(bench, seq, plain[page], rng, 1, position, position + 1, position), f"P={page} single token {position}"))
@@ -244,18 +244,18 @@ async def range_edges_within_a_page(dut):
 # Long contexts
 
 
-async def run_long_context(dut, tokens, head_dim, seed):
+async def run_long_context(dut, tokens, head_dim, seed, group, qtok):
     env, bench = await start_bench(dut)
     rng = np.random.default_rng(seed)
-    await bench.program_slot(0, SlotConfig(head_dim=head_dim, group=8, page=64, causal=True))
+    await bench.program_slot(0, SlotConfig(head_dim=head_dim, group=group, page=64, causal=True))
     await bench.program_slot(1, SlotConfig(head_dim=head_dim, group=1, page=64, window=tokens // 3))
     seq = bench.host.new_sequence(1, bench.host.slots[0], max_tokens=tokens)
     bench.host.fill_random(seq, tokens, rng)
     progress(f"context of {tokens} tokens at D={head_dim} in {len(seq.entries)} pages")
 
-    # Whole context, causal from its last two tokens, and a window over the whole context
-    first = await bench.submit(0, job_at(bench, seq, 0, rng, 2, 0, tokens, tokens - 2), label=f"G=8 x 2 causal over [0, {tokens})")
-    second = await bench.submit(1, job_at(bench, seq, 1, rng, 16, 0, tokens, tokens - 16), label=f"G=1 x 16 window {tokens // 3} over [0, {tokens})")
+    # Read the whole context, causal from its last two tokens and with a window
+    first = await bench.submit(0, job_at(bench, seq, 0, rng, 2, 0, tokens, tokens - 2), label=f"G={group} x 2 causal over [0, {tokens})")
+    second = await bench.submit(1, job_at(bench, seq, 1, rng, qtok, 0, tokens, tokens - qtok), label=f"G=1 x {qtok} window {tokens // 3} over [0, {tokens})")
     await bench.wait(timeout_cycles=40 * tokens + 200_000)
     for job in (first, second):
         write = max(bench.writes_of(job.descriptor.lse_addr, 4), key=lambda txn: txn.issue_cycle)
@@ -268,12 +268,12 @@ async def run_long_context(dut, tokens, head_dim, seed):
 
 @cocotb.test()
 async def long_context(dut):
-    await run_long_context(dut, LONG_TOKENS, 64, 603)
+    await run_long_context(dut, LONG_TOKENS, 64, 603, group=2, qtok=4)
 
 
 @cocotb.test()
 async def longest_context(dut):
-    await run_long_context(dut, LONGEST_TOKENS, head_dim_for_build(128), 604)
+    await run_long_context(dut, LONGEST_TOKENS, head_dim_for_build(128), 604, group=8, qtok=16)
 
 
 # Token positions at the top of the 32-bit fields
@@ -328,7 +328,7 @@ async def start_top_positions(dut, seed):
     for slot, config in slots.items():
         await bench.program_slot(slot, config)
 
-    # Block tables far above the buffers, so that the entries of blocks near 2^32 / P carry into bit 32, the top row of each context poisoned
+    # Map blocks near 2^32 / P, their table entries past a carry into address bit 32, and poison token 2^32 - 1
     short = SparseContext(bench, 0x0101, slots[0], bt_addr=0x2_C000_0000)
     wide = SparseContext(bench, 0x0102, slots[2], bt_addr=0x4_F000_0000)
     short.fill(TOP_POSITION - 300, TOP_POSITION + 1, rng)
@@ -358,7 +358,7 @@ async def append_and_read(bench, wide, rng, end):
 async def positions_near_the_top_of_the_field(dut):
     env, bench, rng, short, wide = await start_top_positions(dut, 605)
 
-    # Ranges that end where the last block of each page size starts, with query and window sums past 2^32
+    # End the ranges where the last block starts, with query and window sums past 2^32
     top = TOP_POSITION
     last16 = TOP_POSITION + 1 - 16
     last64 = TOP_POSITION + 1 - 64
@@ -379,7 +379,7 @@ async def positions_near_the_top_of_the_field(dut):
     await bench.wait()
     progress(f"{len(jobs)} jobs below the last blocks by cycle {env.cycle}")
 
-    # Appends just below the last block, one that would pass 2^32 and a reversed range
+    # Append just below the last block, then reject an append past 2^32 and a reversed range
     await append_and_read(bench, wide, rng, last64)
     new_k, new_v = (to_bf16_bits(rng.standard_normal((16, wide.config.head_dim))) for _ in range(2))
     beyond = bench.host.attention_job(wide, 4, bench.query(rng, 4, 16), top - 200, top, top - 15, new_k, new_v)
@@ -397,7 +397,7 @@ async def positions_near_the_top_of_the_field(dut):
 async def last_block_of_the_field(dut):
     env, bench, rng, short, wide = await start_top_positions(dut, 606)
 
-    # Ranges in the blocks that hold token 2^32 - 1, whose end is 2^32
+    # Read the blocks that hold token 2^32 - 1, whose end is 2^32
     top = TOP_POSITION
     jobs = [
         (0, job_at(bench, short, 0, rng, 1, top - 10, top, top - 1), "P=16 [2^32 - 11, 2^32 - 1)"),
@@ -425,7 +425,7 @@ async def fields_at_their_maxima(dut):
     config = SlotConfig(head_dim=head_dim_for_build(128), group=4, page=16)
     await bench.program_slot(7, config)
 
-    # Contexts that differ only in the top bit of one field, so that they share every cache set
+    # Build contexts that differ only in the top bit of a field, so that they share every cache set
     keys = [
         (FIELD_SEQUENCE, FIELD_LAYER, FIELD_KV_HEAD),
         (FIELD_SEQUENCE >> 1, FIELD_LAYER, FIELD_KV_HEAD),
@@ -461,7 +461,7 @@ async def fields_at_their_maxima(dut):
     jobs = [(3, job_at(bench, seq, 7, rng, 1, 0, 200, 199, tag=FIELD_TAG), f"context {seq.sequence:04x}/{seq.layer:02x}/{seq.kv_head:02x} after the move") for seq in contexts]
     await submit_all(bench, jobs, rng, max_gap=100)
 
-    # A failing job with the largest tag on ring 3
+    # Fail a job with the largest tag on ring 3
     broken = bench.host.new_sequence(FIELD_SEQUENCE, config, layer=0x80, kv_head=FIELD_KV_HEAD, max_tokens=64)
     bench.host.fill_random(broken, 48, rng)
     broken.entries[2].valid = False
@@ -470,7 +470,7 @@ async def fields_at_their_maxima(dut):
     bench.expect_status(failing, Status.INVALID_TRANSLATION)
     await bench.wait()
 
-    # ERR_INFO and ERR_TAG name the last failed record
+    # Check that ERR_INFO and ERR_TAG name the failed record
     problems = list(migration.problems())
     info = await env.apb.read(REG_ERR_INFO)
     tag = await env.apb.read(REG_ERR_TAG)
@@ -515,7 +515,7 @@ async def addresses_at_the_top(dut):
     config = SlotConfig(head_dim=head_dim, group=8, page=64, causal=True)
     await bench.program_slot(0, config)
 
-    # A context whose last page is frame 0xffffffff, so that its V plane ends at 2^64
+    # Give a context frame 0xffffffff as its last page, so that its V plane ends at 2^64
     bench.host.pages.free_frames = [TOP_POSITION, TOP_POSITION - 4, TOP_POSITION - 3, TOP_POSITION - 2, TOP_POSITION - 1]
     seq = bench.host.new_sequence(1, config)
     bench.host.fill_random(seq, 5 * 64 - 6, rng)
@@ -535,7 +535,7 @@ async def addresses_at_the_top(dut):
     await move_ring(bench, 0, TOP_ADDRESS - 16 * DESCRIPTOR_BYTES)
     progress(f"ring 0 moved to 0x{bench.host.rings[0]:x} at index {bench.host.tails[0]}")
 
-    # A new context in low frames for the jobs that follow, 16 rows each
+    # Fill a context in low frames for the jobs that follow, 16 rows each
     bench.host.pages.free_frames = list(range(0xFFFF_8000, 0xFFFF_8010))
     context = bench.host.new_sequence(2, config, max_tokens=128)
     bench.host.fill_random(context, 100, rng)
@@ -549,7 +549,7 @@ async def addresses_at_the_top(dut):
     grow = bench.appending(context, 0, rng, 16, qtok=2, start=64)
     top_jobs.append(("new rows end at 2^64", grow, {"new_addr": TOP_ADDRESS - 4 * 16 * head_dim, "out_addr": TOP_ADDRESS - 2 * rows_bytes}))
 
-    # One job at a time, each with one buffer ending at 2^64, invalidations in between to carry ring 0 over its top entry
+    # Run one job at a time with one buffer ending at 2^64, with invalidations between them to carry ring 0 over its top entry
     async def run_at_top(label, descriptor, addresses, fillers=2):
         for _ in range(fillers):
             filler_job = await bench.submit(0, InvalidateDescriptor(tag=bench.host.take_tag(), sequence=0x7000), label="invalidation of an unused sequence")
@@ -585,7 +585,7 @@ async def frame_shift_at_its_maximum(dut):
     config = SlotConfig(head_dim=head_dim_for_build(256), group=8, page=64, causal=True)
     await bench.program_slot(0, config)
 
-    # Frames 0 and 1 at 0 and 2^63, each V plane 2^62 above its K plane
+    # Place frames 0 and 1 at 0 and 2^63, each V plane 2^62 above its K plane
     seq = bench.host.new_sequence(1, config, max_tokens=128)
     bench.host.fill_random(seq, 112, rng)
     planes = [hex(bench.host.pages.plane_address(entry.page, plane)) for entry in seq.entries for plane in (0, 1)]
@@ -615,13 +615,13 @@ async def smallest_rings(dut):
     config = SlotConfig(head_dim=head_dim_for_build(64), group=2, page=16)
     await bench.program_slot(0, config)
 
-    # SIZE 0 acts as 1 on ring 1
+    # Write SIZE 0 to ring 1, which acts as 1
     await env.apb.write(ring_register(1, RING_SIZE), 0)
     seq = bench.host.new_sequence(1, config)
     bench.host.fill_random(seq, 60, rng)
     progress("four rings of two entries (ring 1 with SIZE 0) and a completion ring of two")
 
-    # Interleaved attention and invalidation on every ring, each wrapping many times
+    # Interleave attention and invalidation on every ring, each ring wrapping many times
     rounds = 12
     jobs = []
     for turn in range(rounds):
@@ -637,7 +637,7 @@ async def smallest_rings(dut):
     submitted = await submit_all(bench, jobs, rng, max_gap=60)
     await bench.wait()
 
-    # Ring indices toggle between 0 and 1, CRING_TAIL has wrapped back to the host index
+    # Check that ring indices alternate and that CRING_TAIL has come round to the host index
     problems = []
     for queue in range(RING_COUNT):
         indices = [job.index for job in submitted if job.queue == queue]
@@ -720,11 +720,11 @@ async def largest_rings(dut):
     seq = bench.host.new_sequence(1, config)
     bench.host.fill_random(seq, 40, rng)
 
-    # SIZE 31 acts as 16 on ring 1
+    # Write SIZE 31 to ring 1, which acts as 16
     await env.apb.write(ring_register(1, RING_SIZE), 31)
     progress("rings 0 and 1 of 65,536 entries (ring 1 with SIZE 31), completion ring of 65,536")
 
-    # Short descriptors with attention jobs among them, far past the smaller ring sizes
+    # Fill both rings far past the smaller sizes, an attention job last
     jobs = []
     for queue in (0, 1):
         await pour(bench, queue, 600, rng, queue * 1000, jobs)
