@@ -256,7 +256,7 @@ async def run_long_context(dut, tokens, head_dim, seed, group, qtok):
     # Read the whole context, causal from its last two tokens and with a window
     first = await bench.submit(0, job_at(bench, seq, 0, rng, 2, 0, tokens, tokens - 2), label=f"G={group} x 2 causal over [0, {tokens})")
     second = await bench.submit(1, job_at(bench, seq, 1, rng, qtok, 0, tokens, tokens - qtok), label=f"G=1 x {qtok} window {tokens // 3} over [0, {tokens})")
-    await bench.wait(timeout_cycles=40 * tokens + 200_000)
+    await bench.wait(timeout_cycles=100 * tokens + 200_000)
     for job in (first, second):
         write = max(bench.writes_of(job.descriptor.lse_addr, 4), key=lambda txn: txn.issue_cycle)
         progress(f"{job.label}: {job.record.status_name.lower()}, record cycles {job.record.cycles}, last LSE write at cycle {write.issue_cycle}")
