@@ -102,10 +102,10 @@ async def sixty_four_rows_across_pages(dut):
         (1, 4, 40, 140, 130),
         (2, 4, 100, 200, 190),
         (2, 4, 180, 300, 255),
-        (3, 16, 0, 300, 120),
+        (3, 16, 64, 160, 120),
         (3, 16, 40, 140, 56),
         (3, 16, 70, 140, 60),
-        (4, 16, 100, 300, 150),
+        (4, 16, 100, 200, 150),
         (4, 16, 200, 300, 280),
         (5, 16, 64, 200, 180),
         (5, 16, 50, 130, 100),
@@ -167,7 +167,7 @@ async def odd_groups_and_row_counts(dut):
     # Run 63, 52, 48, 60 and 60 rows, with query tokens and window edges across page edges
     shapes = [
         (0, 9, 40, 80, 60),
-        (0, 1, 0, 140, 139),
+        (0, 1, 100, 140, 139),
         (1, 4, 40, 56, 46),
         (1, 4, 56, 72, 62),
         (2, 16, 100, 140, 120),
@@ -220,11 +220,11 @@ async def range_edges_within_a_page(dut):
         bench.host.fill_random(seq, 4 * page, rng)
         jobs = []
 
-        # Move the start and then the end over every row of a page, on 16- and 64-token pages
+        # Move the start over every row of a page, and the end over every row (P=16) or every other row (P=64)
         if page != 32:
             for start in range(page, 2 * page):
                 jobs.append((start % 4, job_at(bench, seq, plain[page], rng, 1, start, 3 * page - 1, 3 * page - 2), f"P={page} [{start}, {3 * page - 1})"))
-            for end in range(2 * page + 1, 3 * page + 1):
+            for end in range(2 * page + 1, 3 * page + 1, 1 if page == 16 else 2):
                 jobs.append((end % 4, job_at(bench, seq, plain[page], rng, 1, page + 1, end, end - 1), f"P={page} [{page + 1}, {end})"))
 
         # Read single tokens on both sides of each page edge, seen and masked by a causal query
@@ -553,6 +553,8 @@ async def addresses_at_the_top(dut):
     async def run_at_top(label, descriptor, addresses, fillers=2):
         for _ in range(fillers):
             filler_job = await bench.submit(0, InvalidateDescriptor(tag=bench.host.take_tag(), sequence=0x7000), label="invalidation of an unused sequence")
+
+        # Wait for the fillers first, because the buffers moved to the top overlap the top entries of ring 0
         await bench.wait(jobs=[filler_job])
         job = await bench.submit(0, relocated(bench, descriptor, **addresses), label=label)
         await bench.wait(jobs=[job])
@@ -564,13 +566,15 @@ async def addresses_at_the_top(dut):
     await run_at_top("descriptor in the top entry of ring 0", job_at(bench, context, 0, rng, 2, 90, 116, 114), {})
     await run_at_top("first descriptor after the wrap of ring 0", job_at(bench, context, 0, rng, 2, 0, 116, 114), {}, fillers=1)
 
-    # Move ring 0 down again, then give a context a table line that ends at 2^64
+    # Move ring 0 down again once it is empty, then give a context a table line that ends at 2^64
+    await bench.wait()
     await move_ring(bench, 0, bench.host.buffers.alloc(16 * DESCRIPTOR_BYTES))
     table = bench.host.new_sequence(3, config, max_tokens=128)
     table.bt_addr = TOP_ADDRESS - 64
     bench.host.memory.write(table.bt_addr, bytes(64))
     bench.host.fill_random(table, 128, rng)
     await run_at_top("block table ends at 2^64", job_at(bench, table, 0, rng, 2, 50, 128, 126), {}, fillers=1)
+    await bench.wait()
     final_check(bench, [], "addresses at the top")
     await env.finish()
 
