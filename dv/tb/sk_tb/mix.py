@@ -9,8 +9,10 @@ from dataclasses import dataclass, field, replace
 import numpy as np
 from sk_model import EngineState, TranslationTracker, compress_page, register_map
 
+import cocotb
+
 from .axi_mem import ReadPortConfig, WritePortConfig
-from .bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, OUTPUT_WRITE_ID, RECORD_WRITE_ID, Bench, build_params
+from .bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, OUTPUT_WRITE_ID, RECORD_WRITE_ID, Bench, build_params, model_slot
 from .coverage import BINS
 from .env import TopEnv
 from .host import (
@@ -33,7 +35,9 @@ from .host import (
     RING_STATUS_PAUSED,
     RING_TAIL,
     RING_WEIGHT,
+    SLOT_COMMIT,
     SLOT_COUNT,
+    SLOT_GENERATION,
     AttentionDescriptor,
     CompressDescriptor,
     CopyDescriptor,
@@ -48,6 +52,7 @@ from .host import (
     Status,
     frame_shift_for,
     ring_register,
+    slot_register,
 )
 from .runner import plusarg_int
 
@@ -105,6 +110,60 @@ FAULTS = {
 # Phases that run once per seed, each at a random step
 PHASES = ("reset", "fill completions", "abort replay", "table line fault")
 
+# Slot commits, ring control and bus errors at high rates, with the memory changing under the run
+HOSTILE_ACTIONS = {
+    "attention": 30,
+    "copy": 3,
+    "compress": 2,
+    "migrate": 7,
+    "migrate_tail": 4,
+    "invalidate": 6,
+    "slot_rewrite": 2,
+    "slot_commit": 9,
+    "pause": 4,
+    "drain": 4,
+    "abort": 5,
+    "control_burst": 8,
+    "enable": 2,
+    "fault": 16,
+    "memory": 3,
+    "idle": 3,
+}
+
+# Every client, most of them failing on one random beat of a burst
+HOSTILE_FAULTS = {
+    "q read": 1,
+    "q read beat": 2,
+    "new rows read beat": 3,
+    "descriptor read": 2,
+    "kv read": 1,
+    "kv read beat": 4,
+    "output write beat": 2,
+    "lse write beat": 2,
+    "append write beat": 3,
+    "copy read beat": 2,
+    "copy write beat": 2,
+    "record write": 3,
+    "table line after invalidation": 2,
+}
+
+
+@dataclass(frozen=True)
+class Profile:
+    name: str
+    actions: dict
+    faults: dict
+    steps: int
+    small_steps: int
+    memory_churn: tuple | None = None
+    gaps: tuple = ()
+
+
+PROFILES = {
+    "default": Profile("default", ACTIONS, FAULTS, DEFAULT_STEPS, SMALL_BUILD_STEPS),
+    "hostile": Profile("hostile", HOSTILE_ACTIONS, HOSTILE_FAULTS, 90, 45, memory_churn=(200, 6000), gaps=(0, 5, 20, 60, 150, 400)),
+}
+
 
 def mix_seed():
     """Seed of the run: SK_MIX_SEED in the environment, else the +sk_seed plusarg."""
@@ -112,11 +171,19 @@ def mix_seed():
     return int(text) if text else plusarg_int("sk_seed", 1)
 
 
-def mix_steps(build):
+def mix_profile():
+    """Profile of the run: SK_MIX_PROFILE in the environment, else the +sk_mix_profile plusarg."""
+    name = os.environ.get("SK_MIX_PROFILE") or cocotb.plusargs.get("sk_mix_profile", "default")
+    if name not in PROFILES:
+        raise ValueError(f"mix profile {name} is not one of {sorted(PROFILES)}")
+    return PROFILES[name]
+
+
+def mix_steps(build, profile=PROFILES["default"]):
     text = os.environ.get("SK_MIX_STEPS")
     if text:
         return int(text)
-    return plusarg_int("sk_mix_steps", SMALL_BUILD_STEPS if build.lanes <= 64 else DEFAULT_STEPS)
+    return plusarg_int("sk_mix_steps", profile.small_steps if build.lanes <= 64 else profile.steps)
 
 
 @dataclass(frozen=True)
@@ -233,18 +300,33 @@ class TableFault:
 
 @dataclass
 class FaultWindow:
-    """Reads of one block's frame fail until the window closes."""
+    """Reads of one block's frame, or of one beat of one plane, fail until the window closes."""
 
     error: object
     until: int
+    plane: int | None = None
+    line: int | None = None
+
+
+@dataclass
+class CommitRace:
+    """A slot commit with the rings running, bracketed by the cycles around its COMMIT write."""
+
+    slot: int
+    generation: int
+    start: int
+    end: int
 
 
 class Mix:
     """Random jobs, commands, ring control and memory behaviour, checked job by job against the model."""
 
-    def __init__(self, dut, seed=None):
+    def __init__(self, dut, seed=None, profile=None):
         self.seed = mix_seed() if seed is None else seed
+        self.profile = mix_profile() if profile is None else profile
         self.prng = random.Random(f"mix:{self.seed}")
+        self.memory_prng = random.Random(f"memory:{self.seed}")
+        self.churning = False
         self.rng = np.random.default_rng(self.seed)
         self.log = logging.getLogger("sk_tb.mix")
         self.log.setLevel(logging.INFO)
@@ -275,18 +357,18 @@ class Mix:
     # Setup
 
     async def start(self):
-        print(f"mix: seed {self.seed}", flush=True)
-        self.log.info("mix: seed %d", self.seed)
+        print(f"mix: seed {self.seed}, {self.profile.name} profile", flush=True)
+        self.log.info("mix: seed %d, %s profile", self.seed, self.profile.name)
         self.env = TopEnv(self.dut, seed=self.seed, read_config=ReadPortConfig(latency=120, latency_jitter=120), write_config=WritePortConfig())
         await self.env.start()
         self.env.watchdog.describe = self.describe
         build = build_params()
         self.build = build
-        self.steps = mix_steps(build)
+        self.steps = mix_steps(build, self.profile)
         self.layouts = self.choose_layouts()
         frame_shift = frame_shift_for([SlotConfig(head_dim=layout.head_dim, page=layout.page) for layout in self.layouts])
         self.bench = Bench(self.env, name="mix", frame_shift=frame_shift, frame_count=1 << 14)
-        self.bench.record_hooks += [self.check_cycles, self.check_replay]
+        self.bench.record_hooks += [self.check_cycles, self.check_replay, self.check_commit_race]
         await self.program_rings()
         await self.program_slots()
         self.make_streams()
@@ -294,6 +376,9 @@ class Mix:
         for phase in PHASES:
             self.phase_steps[phase] = self.prng.randrange(self.steps // 5, 4 * self.steps // 5)
         self.log.info("build %s, %d steps, phases at steps %s", build, self.steps, self.phase_steps)
+        if self.profile.memory_churn:
+            self.churning = True
+            cocotb.start_soon(self.churn_memory())
         return self
 
     async def program_rings(self):
@@ -402,25 +487,39 @@ class Mix:
 
     # Memory behaviour
 
-    def memory_profile(self):
+    def memory_profile(self, prng=None):
         """Pick read latency from 1 to 400 cycles with jitter that reorders IDs, and new stall rates on every channel."""
-        latency = self.prng.choice([1, 2, 10, 40, 100, 180, 250, 380])
-        jitter = self.prng.randint(0, 400 - latency)
-        self.env.mem.configure_reads(
+        prng = self.prng if prng is None else prng
+        hostile = prng is self.memory_prng
+        latency = prng.choice([1, 2, 10, 40, 100, 180, 250, 380])
+        jitter = prng.randint(0, 400 - latency)
+        stalls = [0.0, 0.05, 0.3] + ([0.6, 0.85] if hostile else [])
+        reads = dict(
             latency=latency,
             latency_jitter=jitter,
-            arready_stall=self.prng.choice([0.0, 0.05, 0.3]),
-            rvalid_gap=self.prng.choice([0.0, 0.05, 0.2, 0.5]),
+            arready_stall=prng.choice(stalls),
+            rvalid_gap=prng.choice([0.0, 0.05, 0.2, 0.5] + ([0.8] if hostile else [])),
         )
+        if hostile:
+            reads.update(interleave=prng.random() < 0.3, in_order=prng.random() < 0.2)
+        self.env.mem.configure_reads(**reads)
         self.env.mem.configure_writes(
-            awready_stall=self.prng.choice([0.0, 0.05, 0.3]),
-            wready_stall=self.prng.choice([0.0, 0.05, 0.3]),
-            b_latency=self.prng.randint(1, 60),
-            b_latency_jitter=self.prng.randint(0, 200),
-            bvalid_gap=self.prng.choice([0.0, 0.1, 0.4]),
+            awready_stall=prng.choice(stalls),
+            wready_stall=prng.choice(stalls),
+            b_latency=prng.randint(1, 60),
+            b_latency_jitter=prng.randint(0, 200),
+            bvalid_gap=prng.choice([0.0, 0.1, 0.4] + ([0.8] if hostile else [])),
         )
         self.counts["memory profiles"] += 1
-        self.log.info("memory: read latency %d to %d cycles", latency, latency + jitter)
+        self.log.info("memory: read latency %d to %d cycles, %s", latency, latency + jitter, ", ".join(f"{key} {value}" for key, value in reads.items() if key not in ("latency", "latency_jitter")))
+
+    async def churn_memory(self):
+        """Change the memory behaviour every few thousand cycles, between and inside steps."""
+        low, high = self.profile.memory_churn
+        while self.churning:
+            await self.env.cycles(self.memory_prng.randint(low, high))
+            if self.churning:
+                self.memory_profile(self.memory_prng)
 
     # Helpers
 
@@ -476,8 +575,8 @@ class Mix:
         ready = [stream for stream in self.streams if (stream.movable if movable else stream.clean if clean else stream.ready)]
         return self.prng.choice(ready) if ready else None
 
-    async def attention(self, fault=None):
-        stream = self.pick_stream(clean=fault is not None)
+    async def attention(self, fault=None, stream=None):
+        stream = self.pick_stream(clean=fault is not None) if stream is None else stream
         if stream is None or not await self.room(stream.ring):
             return None
         slot = self.prng.choice(self.slots_for(stream.layout))
@@ -486,9 +585,10 @@ class Mix:
         qtok = self.prng.randint(1, min(MAX_QUERY_TOKENS, MAX_ROWS // config.group))
         length = seq.length
         kind = self.prng.choices(["decode", "append", "range", "single", "empty", "masked", "anywhere"], [24, 22, 18, 7, 7, 10, 12])[0]
-        if fault in ("new rows read", "append write"):
+        base = None if fault is None else fault.removesuffix(" beat")
+        if base in ("new rows read", "append write"):
             kind = "append"
-        elif fault == "q read":
+        elif base == "q read":
             kind = self.prng.choice(["decode", "range"])
         if (stream.error_blocks or stream.faults) and kind == "append":
             kind = "range"
@@ -539,10 +639,10 @@ class Mix:
             f"{' causal' if config.causal else ''}{f' window {config.window}' if config.window else ''}"
         )
         # Leave out an append write error on a page that an open job still appends into, because the error takes the first burst
-        if fault == "append write" and descriptor.qpos0 // seq.page in self.appended_blocks(stream):
-            fault = None
+        if base == "append write" and descriptor.qpos0 // seq.page in self.appended_blocks(stream):
+            fault = base = None
             self.counts["append write errors left out on a busy page"] += 1
-        error = self.inject_job_fault(fault, stream, descriptor, rows * config.head_dim)
+        error, masked_only = self.inject_job_fault(fault, stream, descriptor, rows * config.head_dim)
         if fault is not None:
             label += f", {fault} fails"
         job = await self.submit(stream.ring, descriptor, label, stream)
@@ -552,10 +652,10 @@ class Mix:
         if new is not None:
             job.new_bits = self.new_rows_of(descriptor, config.head_dim)
 
-        # Expect a bus error where the job meets an error range, unless its rows need no Q at all
-        failing = fault is not None or stream.touches(descriptor, stream.error_blocks | set(stream.faults))
+        # Expect a bus error where the job meets an error range, unless the rows of the failing Q beats need no Q at all
+        failing = fault is not None or stream.touches(descriptor, stream.error_blocks) or any(self.meets_window(stream, descriptor, block) for block in stream.faults)
         if failing and job.result.status == Status.SUCCESS:
-            if fault == "q read" and job.result.record.masked_rows == (1 << rows) - 1:
+            if base == "q read" and all(job.result.record.masked_rows >> row & 1 for row in masked_only):
                 job.allowed.add(Status.BUS_ERROR)
             else:
                 self.restate(job, Status.BUS_ERROR)
@@ -574,21 +674,69 @@ class Mix:
             self.counts["attention with masked rows"] += 1
 
     def inject_job_fault(self, fault, stream, descriptor, elements):
-        """Arm the error range that makes one job's transaction fail."""
+        """Arm the error range that makes one job's transaction fail, and give the Q rows that range holds."""
         mem = self.env.mem
         pages = self.bench.host.pages
-        if fault == "q read":
-            return mem.inject_error(descriptor.q_addr, 2 * elements, write=False, ids={CONTROL_READ_ID})
-        if fault == "new rows read":
-            return mem.inject_error(descriptor.new_addr, 4 * descriptor.new_rows * stream.layout.head_dim, write=False, ids={CONTROL_READ_ID})
-        if fault == "append write":
-            frame = stream.seq.entries[descriptor.qpos0 // stream.seq.page].page
-            return mem.inject_error(pages.frame_address(frame), 1 << pages.frame_shift, read=False, ids={APPEND_WRITE_ID}, bursts=1)
-        if fault == "output write":
-            return mem.inject_error(descriptor.out_addr, 2 * elements, read=False)
-        if fault == "lse write":
-            return mem.inject_error(descriptor.lse_addr, 4 * (elements // stream.layout.head_dim), read=False)
-        return None
+        head_dim = stream.layout.head_dim
+        rows = elements // head_dim
+        if fault is None or not fault.endswith(" beat"):
+            whole = range(rows)
+            if fault == "q read":
+                return mem.inject_error(descriptor.q_addr, 2 * elements, write=False, ids={CONTROL_READ_ID}), whole
+            if fault == "new rows read":
+                return mem.inject_error(descriptor.new_addr, 4 * descriptor.new_rows * head_dim, write=False, ids={CONTROL_READ_ID}), whole
+            if fault == "append write":
+                frame = stream.seq.entries[descriptor.qpos0 // stream.seq.page].page
+                return mem.inject_error(pages.frame_address(frame), 1 << pages.frame_shift, read=False, ids={APPEND_WRITE_ID}, bursts=1), whole
+            if fault == "output write":
+                return mem.inject_error(descriptor.out_addr, 2 * elements, read=False), whole
+            if fault == "lse write":
+                return mem.inject_error(descriptor.lse_addr, 4 * rows, read=False), whole
+            return None, whole
+
+        # Fail one beat inside the job's own burst
+        if fault == "q read beat":
+            line = self.prng.randrange(-(-2 * elements // LINE_BYTES))
+            row_bytes = 2 * head_dim
+            held = range(LINE_BYTES * line // row_bytes, min(rows, -(-LINE_BYTES * (line + 1) // row_bytes)))
+            return mem.inject_error(descriptor.q_addr + LINE_BYTES * line, LINE_BYTES, write=False, ids={CONTROL_READ_ID}), held
+        if fault == "new rows read beat":
+            line = self.prng.randrange(-(-4 * descriptor.new_rows * head_dim // LINE_BYTES))
+            return mem.inject_error(descriptor.new_addr + LINE_BYTES * line, LINE_BYTES, write=False, ids={CONTROL_READ_ID}), ()
+        if fault == "output write beat":
+            line = self.prng.randrange(-(-2 * elements // LINE_BYTES))
+            return mem.inject_error(descriptor.out_addr + LINE_BYTES * line, LINE_BYTES, read=False, ids={OUTPUT_WRITE_ID}), ()
+        if fault == "lse write beat":
+            line = self.prng.randrange(-(-4 * rows // LINE_BYTES))
+            return mem.inject_error(descriptor.lse_addr + LINE_BYTES * line, LINE_BYTES, read=False, ids={OUTPUT_WRITE_ID}), ()
+        if fault == "append write beat":
+            position = descriptor.qpos0 + self.prng.randrange(descriptor.new_rows)
+            address = stream.seq.row_address(pages, position, self.prng.randrange(2))
+            row_bytes = head_dim * (1 if stream.layout.fp8 else 2)
+            return mem.inject_error(address, row_bytes, read=False, ids={APPEND_WRITE_ID}, bursts=1), ()
+        raise ValueError(f"no job fault {fault}")
+
+    def reads_beat(self, stream, descriptor, block, plane, line):
+        """True when an attention job reads the given beat of a block's plane.
+
+        A raw plane is read only for the beats that hold tokens of the range, a compressed plane whole.
+        """
+        seq = stream.seq
+        if descriptor.start >= descriptor.end or not stream.touches(descriptor, {block}):
+            return False
+        entry = seq.entries[block]
+        if entry.format == PageFormat.COMPRESSED:
+            return line < (entry.k_lines if plane == 0 else entry.v_lines)
+        token_bytes = stream.layout.head_dim * (1 if stream.layout.fp8 else 2)
+        first = max(descriptor.start, block * seq.page) - block * seq.page
+        last = min(descriptor.end, (block + 1) * seq.page) - block * seq.page
+        return first * token_bytes < LINE_BYTES * (line + 1) and LINE_BYTES * line < last * token_bytes
+
+    def meets_window(self, stream, descriptor, block):
+        window = stream.faults[block]
+        if window.plane is None:
+            return stream.touches(descriptor, {block})
+        return self.reads_beat(stream, descriptor, block, window.plane, window.line)
 
     def new_rows_of(self, descriptor, head_dim):
         count = descriptor.new_rows
@@ -861,10 +1009,118 @@ class Mix:
             if not ring.paused:
                 await host.set_ring_control(queue, 0)
 
+    async def slot_commit(self):
+        """Commit a slot with the rings running: a job on its old generation fails with stale slot or runs as the model ran it."""
+        host = self.bench.host
+        slot = self.prng.randrange(SLOT_COUNT)
+        layout = self.slot_layouts[slot]
+
+        # Queue a few jobs on the slot just ahead of the commit
+        for _ in range(self.prng.randint(0, 3)):
+            streams = [stream for stream in self.streams if stream.clean and stream.layout == layout]
+            if not streams:
+                break
+            stream = self.prng.choice(streams)
+            if not self.ring_has_room(stream.ring):
+                break
+            seq = stream.seq
+            qtok = self.prng.randint(1, min(MAX_QUERY_TOKENS, MAX_ROWS // host.slots[slot].group))
+            descriptor = self.bench.attention(seq, slot, self.rng, qtok=qtok, start=self.prng.randint(0, seq.length), end=seq.length, qpos0=max(0, seq.length - qtok))
+            job = await self.submit(stream.ring, descriptor, f"decode on {stream.name} slot {slot} racing a commit", stream)
+            job.kind = "racing"
+
+        # Put the commit off while a job that may go stale appends rows that a later open job reads
+        racing = [job for job in self.open_jobs() if isinstance(job.descriptor, (AttentionDescriptor, CompressDescriptor)) and job.descriptor.slot == slot and job.record_tag is None]
+        for job in racing:
+            if getattr(job, "new_bits", None) is None:
+                continue
+            stream = job.stream
+            later = self.open_jobs(stream)[self.open_jobs(stream).index(job) + 1 :]
+            if later or stream.migrating:
+                self.counts["slot commits put off behind an append"] += 1
+                self.log.info("slot %d commit put off: %s has later jobs open", slot, job.label)
+                return
+
+        # Write the shadow copy with gaps, so that dispatches meet it half written
+        config = self.random_slot(layout)
+        for offset, value in config.registers().items():
+            await self.env.apb.write(slot_register(slot, offset), value)
+            await self.env.cycles(self.prng.choice([0, 0, 1, 5, 40]))
+        host.slots[slot] = config
+        await self.env.cycles(self.prng.choice([0, 3, 20, 200]))
+
+        # Commit once or twice in a row
+        BINS.slot_commit(host, slot)
+        for _ in range(1 if self.prng.random() < 0.75 else 2):
+            start = self.env.cycle
+            await self.env.apb.write(slot_register(slot, SLOT_COMMIT), 1)
+            end = self.env.cycle
+            generation = await self.env.apb.read(slot_register(slot, SLOT_GENERATION))
+            expected = self.bench.engine.commit(slot, model_slot(config))
+            if generation != expected:
+                self.problem(f"slot {slot} GENERATION reads {generation} after a commit with the rings running, expected {expected}")
+            host.generations[slot] = expected
+            race = CommitRace(slot, expected, start, end)
+            for job in racing:
+                if getattr(job, "commit_race", None) is None and job.record is None:
+                    job.commit_race = race
+                    job.allowed.add(Status.STALE_SLOT)
+            self.counts["slot commits with the rings running"] += 1
+
+        # Hold a sequence whose append may go stale until its record, so that the repeat comes first
+        for job in racing:
+            if getattr(job, "new_bits", None) is not None and job.record is None:
+                hold = f"append racing a commit {job.tag}"
+                job.stream.holds.add(hold)
+                self.fault_jobs.append((job.stream, job, hold))
+        self.counts["jobs racing a commit"] += len(racing)
+        self.log.info("slot %d committed to generation %d with the rings running, %d jobs open on it", slot, host.generations[slot], len(racing))
+
+    def check_commit_race(self, job, record):
+        """A job open at a commit of its slot was dispatched after it exactly when it failed with stale slot."""
+        race = getattr(job, "commit_race", None)
+        if race is None or record.status == Status.ABORTED:
+            return
+        self.index_bus_logs()
+        queries = [txn for txn in self.control_reads.get(job.descriptor.q_addr, []) if txn.issue_cycle >= job.submitted] if isinstance(job.descriptor, AttentionDescriptor) else []
+        earliest, _ = self.dispatch_window(job)
+        write = self.record_writes.get(self.bench.host.cring_base + RECORD_BYTES * record.slot_index)
+        if record.status == Status.STALE_SLOT:
+            self.counts["racing jobs stale"] += 1
+            if queries:
+                self.problem(f"{job.label}: stale slot, but it read its Q at cycle {queries[0].issue_cycle}")
+            if write is not None and write.valid_cycle < race.start:
+                self.problem(f"{job.label}: stale slot, with its record's AWVALID at cycle {write.valid_cycle}, before the commit of slot {race.slot} at cycles {race.start} to {race.end}")
+            return
+        self.counts["racing jobs run on their own generation"] += 1
+        if earliest is not None and earliest > race.end + CYCLES_SLACK:
+            self.problem(f"{job.label}: {record.status_name.lower()} on generation {job.descriptor.generation}, but its descriptor arrived at cycle {earliest}, after the commit of slot {race.slot} to generation {race.generation} at cycles {race.start} to {race.end}")
+        if queries and min(txn.valid_cycle for txn in queries) < race.start:
+            self.counts["racing jobs dispatched before the commit"] += 1
+
     # Ring control
 
-    async def pause(self):
+    async def control_burst(self):
+        """Announce a few jobs on one ring and pause, drain or abort it a random few cycles later."""
         queue = self.prng.randrange(RING_COUNT)
+        ring = self.rings[queue]
+        if ring.paused or ring.busy:
+            return
+        streams = [stream for stream in self.streams if stream.ring == queue and stream.ready]
+        for _ in range(self.prng.randint(1, 4) if streams else 0):
+            await self.attention(stream=self.prng.choice(streams))
+        await self.env.cycles(self.prng.choice([1, 2, 3, 5, 8, 13, 30, 80, 200, 600]))
+        action = self.prng.choice(["pause", "drain", "abort"])
+        if action == "pause":
+            await self.pause(queue)
+        elif action == "drain":
+            await self.drain(queue)
+        else:
+            await self.abort(queue)
+        self.counts[f"{action} after a burst"] += 1
+
+    async def pause(self, queue=None):
+        queue = self.prng.randrange(RING_COUNT) if queue is None else queue
         ring = self.rings[queue]
         if ring.paused or ring.busy:
             return
@@ -888,8 +1144,8 @@ class Mix:
         ring.pause_until = None
         self.log.info("ring %d resumed", queue)
 
-    async def drain(self):
-        queue = self.prng.randrange(RING_COUNT)
+    async def drain(self, queue=None):
+        queue = self.prng.randrange(RING_COUNT) if queue is None else queue
         ring = self.rings[queue]
         if ring.paused or ring.busy:
             return
@@ -973,14 +1229,16 @@ class Mix:
     # Bus errors
 
     async def fault(self):
-        kind = self.prng.choices(list(FAULTS), list(FAULTS.values()))[0]
-        if kind in ("q read", "new rows read", "append write", "output write", "lse write"):
+        faults = self.profile.faults
+        kind = self.prng.choices(list(faults), list(faults.values()))[0]
+        base = kind.removesuffix(" beat")
+        if base in ("q read", "new rows read", "append write", "output write", "lse write"):
             await self.attention(fault=kind)
         elif kind == "descriptor read":
             await self.descriptor_fault()
-        elif kind == "kv read":
-            await self.kv_fault()
-        elif kind in ("copy read", "copy write"):
+        elif base == "kv read":
+            await self.kv_fault(beat=kind != base)
+        elif base in ("copy read", "copy write"):
             await self.copy_fault(kind)
         elif kind == "table line after invalidation":
             await self.table_fault()
@@ -1005,8 +1263,8 @@ class Mix:
         self.armed.append((job, error))
         self.counts["descriptor read errors"] += 1
 
-    async def kv_fault(self):
-        """Fail every read of one block's frame for a while, with jobs on it still open."""
+    async def kv_fault(self, beat=False):
+        """Fail every read of one block's frame, or of one beat of one of its planes, for a while, with jobs on it still open."""
         streams = [stream for stream in self.streams if stream.movable and not self.appended_blocks(stream)]
         if not streams:
             return
@@ -1016,28 +1274,38 @@ class Mix:
             return
         pages = self.bench.host.pages
         frame = stream.seq.entries[block].page
-        error = self.env.mem.inject_error(pages.frame_address(frame), 1 << pages.frame_shift, write=False)
-        stream.faults[block] = FaultWindow(error, self.env.cycle + self.prng.randint(1000, 20000))
+        until = self.env.cycle + self.prng.randint(1000, 20000)
+        if beat:
+            plane = self.prng.randrange(2)
+            line = self.prng.randrange(self.plane_lines(stream, block)[plane])
+            address = pages.plane_address(frame, plane) + LINE_BYTES * line
+            error = self.env.mem.inject_error(address, LINE_BYTES, write=False, port=f"r{plane}", ids=KV_READ_IDS)
+            stream.faults[block] = FaultWindow(error, until, plane, line)
+            where = f"line {line} of the {'KV'[plane]} plane of frame {frame}"
+        else:
+            error = self.env.mem.inject_error(pages.frame_address(frame), 1 << pages.frame_shift, write=False)
+            stream.faults[block] = FaultWindow(error, until)
+            where = f"frame {frame}"
 
         # Jobs already open may or may not have read the frame
         for job in self.open_jobs(stream):
-            if isinstance(job.descriptor, AttentionDescriptor) and stream.touches(job.descriptor, {block}):
+            if isinstance(job.descriptor, AttentionDescriptor) and self.meets_window(stream, job.descriptor, block):
                 job.allowed.add(Status.BUS_ERROR)
-        self.counts["kv read errors"] += 1
-        self.log.info("%s block %d: reads of frame %d fail until cycle %d", stream.name, block, frame, stream.faults[block].until)
+        self.counts[f"kv read {'beat ' if beat else ''}errors"] += 1
+        self.log.info("%s block %d: reads of %s fail until cycle %d", stream.name, block, where, until)
 
     def close_faults(self, stream):
         for block, window in list(stream.faults.items()):
             if self.env.cycle < window.until:
                 continue
-            if any(isinstance(job.descriptor, AttentionDescriptor) and stream.touches(job.descriptor, {block}) for job in self.open_jobs(stream)):
+            if any(isinstance(job.descriptor, AttentionDescriptor) and self.meets_window(stream, job.descriptor, block) for job in self.open_jobs(stream)):
                 continue
             self.env.mem.remove_error(window.error)
             del stream.faults[block]
             self.log.info("%s block %d: reads succeed again", stream.name, block)
 
     async def copy_fault(self, kind):
-        """Copy or compress a full page with one failing copy read or copy write."""
+        """Copy or compress a full page with one failing copy read or copy write, on its first burst or on one random beat."""
         stream = self.pick_stream(movable=True)
         if stream is None:
             return
@@ -1050,18 +1318,33 @@ class Mix:
         if self.commands_reading(source):
             return
         target = host.pages.alloc()
-        if kind == "copy read":
-            error = self.env.mem.inject_error(host.pages.frame_address(source), 1 << host.pages.frame_shift, write=False, port="r1", ids={COPY_READ_ID}, bursts=1)
-        else:
-            error = self.env.mem.inject_error(host.pages.frame_address(target), 1 << host.pages.frame_shift, read=False, ids={COPY_WRITE_ID}, bursts=1)
         if not stream.layout.fp8 and stream.seq.entries[block].format == PageFormat.BF16 and self.prng.random() < 0.5:
             slot = self.prng.choice(self.slots_for(stream.layout, bf16_size=True))
             descriptor = CompressDescriptor(host.take_tag(), slot, host.generations[slot], source, target)
             label = f"compress of {stream.name} block {block}, {kind} fails"
+            raw = stream.seq.config.plane_bytes() // LINE_BYTES
+            lines = [raw, raw]
+            if kind == "copy write beat":
+                result_format, k_data, v_data = compress_page(host.read_plane(stream.seq, block, 0).ravel(), host.read_plane(stream.seq, block, 1).ravel())
+                lines = [-(-len(k_data) // LINE_BYTES), -(-len(v_data) // LINE_BYTES)]
         else:
-            k_lines, v_lines = self.plane_lines(stream, block)
-            descriptor = CopyDescriptor(host.take_tag(), source, target, k_lines, v_lines)
+            lines = list(self.plane_lines(stream, block))
+            descriptor = CopyDescriptor(host.take_tag(), source, target, *lines)
             label = f"copy of {stream.name} block {block}, {kind} fails"
+
+        # Fail the first burst, or one random beat of a plane that the command moves
+        if kind.endswith(" beat"):
+            plane = self.prng.choice([plane for plane in (0, 1) if lines[plane]])
+            line = self.prng.randrange(lines[plane])
+            label += f" at line {line} of the {'KV'[plane]} plane"
+        if kind == "copy read":
+            error = self.env.mem.inject_error(host.pages.frame_address(source), 1 << host.pages.frame_shift, write=False, port="r1", ids={COPY_READ_ID}, bursts=1)
+        elif kind == "copy write":
+            error = self.env.mem.inject_error(host.pages.frame_address(target), 1 << host.pages.frame_shift, read=False, ids={COPY_WRITE_ID}, bursts=1)
+        elif kind == "copy read beat":
+            error = self.env.mem.inject_error(host.pages.plane_address(source, plane) + LINE_BYTES * line, LINE_BYTES, write=False, port="r1", ids={COPY_READ_ID}, bursts=1)
+        else:
+            error = self.env.mem.inject_error(host.pages.plane_address(target, plane) + LINE_BYTES * line, LINE_BYTES, read=False, ids={COPY_WRITE_ID}, bursts=1)
         job = await self.submit(queue, descriptor, label)
         self.armed.append((job, error))
         if job.result.status == Status.SUCCESS:
@@ -1523,7 +1806,7 @@ class Mix:
 
     def outputs(self, job):
         """Output rows and LSE of a finished attention job, as bytes."""
-        config = self.bench.host.slots[job.descriptor.slot]
+        config = job.slot_config
         rows = config.group * job.descriptor.qtok
         memory = self.bench.host.memory
         return memory.read(job.descriptor.out_addr, 2 * rows * config.head_dim), memory.read(job.descriptor.lse_addr, 4 * rows)
@@ -1631,6 +1914,10 @@ class Mix:
             await self.invalidate()
         elif action == "slot_rewrite":
             await self.slot_rewrite()
+        elif action == "slot_commit":
+            await self.slot_commit()
+        elif action == "control_burst":
+            await self.control_burst()
         elif action == "pause":
             await self.pause()
         elif action == "drain":
@@ -1661,8 +1948,8 @@ class Mix:
 
     async def run(self):
         # Take one random action per step, after checking records and moving open procedures on
-        names = list(ACTIONS)
-        weights = [ACTIONS[name] for name in names]
+        names = list(self.profile.actions)
+        weights = [self.profile.actions[name] for name in names]
         pending = list(PHASES)
         for number in range(self.steps):
             await self.advance()
@@ -1672,6 +1959,9 @@ class Mix:
                 continue
             action = self.prng.choices(names, weights)[0]
             await self.step(action)
+            gap = self.prng.choice(self.profile.gaps) if self.profile.gaps else 0
+            if gap:
+                await self.env.cycles(gap)
             if number % 10 == 0:
                 print(f"mix: step {number} of {self.steps} at cycle {self.env.cycle}, {len(self.bench.jobs)} jobs, {len(self.open_jobs())} open", flush=True)
 
@@ -1741,6 +2031,7 @@ class Mix:
             await self.idle_short()
 
         # Collect once more after a quiet spell, so that a late duplicate record is seen
+        self.churning = False
         await self.env.cycles(500)
         await self.bench.collect()
         hits = sum(error.hits for error in self.record_faults)
