@@ -124,7 +124,7 @@ HOSTILE_ACTIONS = {
     "drain": 4,
     "abort": 5,
     "control_burst": 8,
-    "enable": 2,
+    "enable": 4,
     "fault": 16,
     "memory": 3,
     "idle": 3,
@@ -157,11 +157,12 @@ class Profile:
     small_steps: int
     memory_churn: tuple | None = None
     gaps: tuple = ()
+    disabled_control: bool = False
 
 
 PROFILES = {
     "default": Profile("default", ACTIONS, FAULTS, DEFAULT_STEPS, SMALL_BUILD_STEPS),
-    "hostile": Profile("hostile", HOSTILE_ACTIONS, HOSTILE_FAULTS, 90, 45, memory_churn=(200, 6000), gaps=(0, 5, 20, 60, 150, 400)),
+    "hostile": Profile("hostile", HOSTILE_ACTIONS, HOSTILE_FAULTS, 60, 30, memory_churn=(200, 6000), gaps=(0, 5, 20, 60, 150, 400), disabled_control=True),
 }
 
 
@@ -575,16 +576,17 @@ class Mix:
         ready = [stream for stream in self.streams if (stream.movable if movable else stream.clean if clean else stream.ready)]
         return self.prng.choice(ready) if ready else None
 
-    async def attention(self, fault=None, stream=None):
+    async def attention(self, fault=None, stream=None, slot=None, kind=None):
         stream = self.pick_stream(clean=fault is not None) if stream is None else stream
         if stream is None or not await self.room(stream.ring):
             return None
-        slot = self.prng.choice(self.slots_for(stream.layout))
+        slot = self.prng.choice(self.slots_for(stream.layout)) if slot is None else slot
         config = self.bench.host.slots[slot]
         seq = stream.seq
         qtok = self.prng.randint(1, min(MAX_QUERY_TOKENS, MAX_ROWS // config.group))
         length = seq.length
-        kind = self.prng.choices(["decode", "append", "range", "single", "empty", "masked", "anywhere"], [24, 22, 18, 7, 7, 10, 12])[0]
+        if kind is None:
+            kind = self.prng.choices(["decode", "append", "range", "single", "empty", "masked", "anywhere"], [24, 22, 18, 7, 7, 10, 12])[0]
         base = None if fault is None else fault.removesuffix(" beat")
         if base in ("new rows read", "append write"):
             kind = "append"
@@ -672,6 +674,7 @@ class Mix:
             self.counts["attention over compressed pages"] += 1
         if job.result.record.masked_rows:
             self.counts["attention with masked rows"] += 1
+        return job
 
     def inject_job_fault(self, fault, stream, descriptor, elements):
         """Arm the error range that makes one job's transaction fail, and give the Q rows that range holds."""
@@ -808,19 +811,25 @@ class Mix:
         await self.submit(queue, descriptor, f"copy of {stream.name} block {block}, {k_lines}/{v_lines} lines")
         self.counts["copy"] += 1
 
-    async def compress(self):
-        stream = self.pick_stream(movable=True)
+    async def compress(self, slot=None):
+        if slot is None:
+            stream = self.pick_stream(movable=True)
+        else:
+            size = (self.slot_layouts[slot].head_dim, self.slot_layouts[slot].page)
+            streams = [stream for stream in self.streams if stream.movable and (stream.layout.head_dim, stream.layout.page) == size]
+            stream = self.prng.choice(streams) if streams else None
         if stream is None or stream.layout.fp8:
-            return
+            return None
         block = self.full_block(stream, (PageFormat.BF16,))
         queue = self.prng.randrange(RING_COUNT)
         if block is None or not await self.room(queue):
-            return
-        slot = self.prng.choice(self.slots_for(stream.layout, bf16_size=True))
+            return None
+        slot = self.prng.choice(self.slots_for(stream.layout, bf16_size=True)) if slot is None else slot
         host = self.bench.host
         descriptor = CompressDescriptor(host.take_tag(), slot, host.generations[slot], stream.seq.entries[block].page, host.pages.alloc())
-        await self.submit(queue, descriptor, f"compress of {stream.name} block {block} with slot {slot}")
+        job = await self.submit(queue, descriptor, f"compress of {stream.name} block {block} with slot {slot}")
         self.counts["compress"] += 1
+        return job
 
     # Migration
 
@@ -1015,7 +1024,7 @@ class Mix:
         slot = self.prng.randrange(SLOT_COUNT)
         layout = self.slot_layouts[slot]
 
-        # Queue a few jobs on the slot just ahead of the commit
+        # Queue a few jobs on the slot just ahead of the commit, an append last so that nothing of its sequence follows it
         for _ in range(self.prng.randint(0, 3)):
             streams = [stream for stream in self.streams if stream.clean and stream.layout == layout]
             if not streams:
@@ -1028,9 +1037,25 @@ class Mix:
             descriptor = self.bench.attention(seq, slot, self.rng, qtok=qtok, start=self.prng.randint(0, seq.length), end=seq.length, qpos0=max(0, seq.length - qtok))
             job = await self.submit(stream.ring, descriptor, f"decode on {stream.name} slot {slot} racing a commit", stream)
             job.kind = "racing"
+        if self.prng.random() < 0.3 and not layout.fp8:
+            if await self.compress(slot) is not None:
+                self.counts["compress commands racing a commit"] += 1
+        streams = [stream for stream in self.streams if stream.clean and not stream.migrating and stream.layout == layout]
+        if streams and self.prng.random() < 0.4:
+            if await self.attention(stream=self.prng.choice(streams), slot=slot, kind="append") is not None:
+                self.counts["appends racing a commit"] += 1
+
+        # Find the jobs that may go stale, leaving out those that an earlier commit already made stale and whose records are still unread
+        racing = [
+            job
+            for job in self.open_jobs()
+            if isinstance(job.descriptor, (AttentionDescriptor, CompressDescriptor))
+            and job.descriptor.slot == slot
+            and job.record_tag is None
+            and job.descriptor.generation == host.generations[slot]
+        ]
 
         # Put the commit off while a job that may go stale appends rows that a later open job reads
-        racing = [job for job in self.open_jobs() if isinstance(job.descriptor, (AttentionDescriptor, CompressDescriptor)) and job.descriptor.slot == slot and job.record_tag is None]
         for job in racing:
             if getattr(job, "new_bits", None) is None:
                 continue
@@ -1047,7 +1072,7 @@ class Mix:
             await self.env.apb.write(slot_register(slot, offset), value)
             await self.env.cycles(self.prng.choice([0, 0, 1, 5, 40]))
         host.slots[slot] = config
-        await self.env.cycles(self.prng.choice([0, 3, 20, 200]))
+        await self.env.cycles(self.prng.choice([0, 3, 20, 200, 600, 1500]))
 
         # Commit once or twice in a row
         BINS.slot_commit(host, slot)
@@ -1075,6 +1100,25 @@ class Mix:
                 self.fault_jobs.append((job.stream, job, hold))
         self.counts["jobs racing a commit"] += len(racing)
         self.log.info("slot %d committed to generation %d with the rings running, %d jobs open on it", slot, host.generations[slot], len(racing))
+
+    async def commit_queued(self, slot, heads, why):
+        """Commit a slot while no ring dispatches, and expect stale slot for every job queued on it."""
+        host = self.bench.host
+        queued = []
+        for job in self.open_jobs():
+            uses_slot = isinstance(job.descriptor, (AttentionDescriptor, CompressDescriptor)) and job.descriptor.slot == slot and job.record_tag is None
+            size = host.ring_size[job.queue]
+            if uses_slot and (job.index - heads[job.queue]) % size < (host.tails[job.queue] - heads[job.queue]) % size:
+                queued.append(job)
+        if any(getattr(job, "new_bits", None) is not None for job in queued):
+            self.log.info("slot %d commit with %s put off: an appending job is queued on it", slot, why)
+            return
+        for job in queued:
+            self.restate(job, Status.STALE_SLOT)
+        await self.bench.program_slot(slot, self.random_slot(self.slot_layouts[slot]))
+        self.counts[f"slot commits with {why}"] += 1
+        self.counts["jobs made stale"] += len(queued)
+        self.log.info("slot %d committed to generation %d with %s and %d jobs queued on it", slot, host.generations[slot], why, len(queued))
 
     def check_commit_race(self, job, record):
         """A job open at a commit of its slot was dispatched after it exactly when it failed with stale slot."""
@@ -1558,12 +1602,34 @@ class Mix:
         await self.env.cycles(SETTLE_CYCLES)
         heads = [await host.refresh_head(queue) for queue in range(RING_COUNT)]
         cycles = await apb.read(REG_CYCLES)
+
+        # Commit a slot under its queued jobs and abort a ring while nothing may dispatch
+        aborted = None
+        if self.profile.disabled_control:
+            if self.prng.random() < 0.5:
+                await self.commit_queued(self.prng.randrange(SLOT_COUNT), heads, "CTRL.ENABLE clear")
+            queue = self.prng.randrange(RING_COUNT)
+            if self.prng.random() < 0.5 and not self.rings[queue].busy:
+                await self.abort(queue)
+                aborted = queue
         until = self.env.cycle + self.prng.randint(300, 4000)
         while self.env.cycle < until:
             await self.env.cycles(200)
             await self.bench.collect()
+
+        # Let the abort finish, because its descriptors complete as aborted even with CTRL.ENABLE clear
+        if aborted is not None:
+            jobs = self.rings[aborted].abort.jobs
+            deadline = self.env.cycle + 40_000
+            while any(job.record is None for job in jobs) and self.env.cycle < deadline:
+                await self.env.cycles(200)
+                await self.bench.collect()
+            missing = [job.label for job in jobs if job.record is None]
+            if missing:
+                self.problem(f"ring {aborted} aborted with CTRL.ENABLE clear, but {len(missing)} of its jobs have no record after 40,000 cycles, first {missing[0]}")
+            self.counts["aborts with CTRL.ENABLE clear"] += 1
         after = [await host.refresh_head(queue) for queue in range(RING_COUNT)]
-        if after != heads:
+        if [head for queue, head in enumerate(after) if queue != aborted] != [head for queue, head in enumerate(heads) if queue != aborted]:
             self.problem(f"HEAD moved from {heads} to {after} with CTRL.ENABLE clear")
         counted = await apb.read(REG_CYCLES)
         if counted != cycles:
