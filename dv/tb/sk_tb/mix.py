@@ -758,7 +758,7 @@ class Mix:
         q_bits = self.bench.query(self.rng, slot, qtok)
         k_bits, v_bits = job.new_bits
         descriptor = self.bench.host.attention_job(stream.seq, slot, q_bits, old.start, old.end, old.qpos0, k_bits, v_bits)
-        again = await self.submit(stream.ring, descriptor, f"repeat of {job.label}", stream)
+        again = await self.submit(stream.ring, descriptor, f"repeat on slot {slot} of {job.label}", stream)
         again.kind = "repeat"
         again.new_bits = job.new_bits
         stream.repairs.pop(0)
@@ -1856,8 +1856,12 @@ class Mix:
         await self.bench.wait(jobs=again)
 
         # Compare with the first run where it completed, and with the model's first answer where it was aborted
+        # Leave out FP8 sequences whose rows a repeat wrote again between the runs, because the repeat may quantize them with another slot's scales
         aborted = 0
         for first, second in zip(batch, again):
+            if self.requantized(first, second):
+                self.counts["batch jobs left out after a repeat on their FP8 sequence"] += 1
+                continue
             if first.record.status == Status.ABORTED:
                 aborted += 1
                 same = self.same_as_model(first, second)
@@ -1869,6 +1873,12 @@ class Mix:
         self.counts["aborted batch jobs compared with a run without the abort"] += aborted
         self.log.info("abort of ring %d: %d batch jobs, %d of them aborted, each run again without the abort", queue, len(batch), aborted)
         return True
+
+    def requantized(self, first, second):
+        stream = first.stream
+        if stream is None or not stream.layout.fp8:
+            return False
+        return any(getattr(job, "kind", None) == "repeat" and first.submitted <= job.submitted <= second.submitted for job in stream.jobs)
 
     def outputs(self, job):
         """Output rows and LSE of a finished attention job, as bytes."""
