@@ -53,6 +53,7 @@ SEEDS ?= 10
 FIRST_SEED ?= 1
 REGRESS_BUILDS ?= default small
 REGRESS_JOBS ?= 2
+PROFILE ?= default
 
 .PHONY: all lint lint-cells lint-builds lint-sweep lint-point elab elab-sweep elab-point elab-flat elab-hierarchy test test-builds test-small durations targets formal mutants model clean regress sweep coverage
 
@@ -212,10 +213,14 @@ mutants:
 
 # Regression items outside CI: random mix seeds and the long cases of the other top-level files,
 # which are collected only when SK_REGRESS_SEEDS is set. Then the count of passing and failing items.
+# SEEDS mix seeds from FIRST_SEED run on every build of REGRESS_BUILDS. PROFILE=hostile runs the
+# mix's hostile profile instead of the default one, for example make regress PROFILE=hostile
+# SEEDS=20 FIRST_SEED=101 REGRESS_SELECT=test_mix, and its items are named hostile-BUILD-seedN.
+# REGRESS_SELECT narrows the items with a pytest -k expression.
 regress:
 	@mkdir -p $(BUILD)/regress
 	SK_BUILD_DIR=$${SK_BUILD_DIR:-$(BUILD)/sim} SK_BUILD_JOBS=$${SK_BUILD_JOBS:-2} \
-	  SK_REGRESS_SEEDS=$(SEEDS) SK_REGRESS_FIRST=$(FIRST_SEED) SK_REGRESS_BUILDS="$(REGRESS_BUILDS)" \
+	  SK_REGRESS_SEEDS=$(SEEDS) SK_REGRESS_FIRST=$(FIRST_SEED) SK_REGRESS_BUILDS="$(REGRESS_BUILDS)" SK_REGRESS_PROFILE=$(PROFILE) \
 	  $(PYTHON) -m pytest -q dv/tests -k "_regress$(if $(REGRESS_SELECT), and ($(REGRESS_SELECT)))" -p no:cacheprovider -n $(REGRESS_JOBS) \
 	  --junitxml=$(BUILD)/regress/junit.xml || true
 	@$(PYTHON) -c "import sys, xml.etree.ElementTree as tree; \
