@@ -130,10 +130,77 @@ Reset and the completion ring
 
 The memory keeps what was written before the reset, and the reset of the interconnect drops every write still waiting for its response. A record whose write had its response before ``rst_n`` was asserted is therefore in the old completion ring, and the mix reads it there. Such a record must belong to a job open at the reset, must follow the last record read in ring order, and is compared with the model like any other, its cycles field included. A job whose record write had no response, or which wrote no record, is lost. It must never complete afterwards, and the mix counts it. Its outputs are left out of the final memory comparison, and an appending step among them is run again.
 
+Hostile profile
+~~~~~~~~~~~~~~~
+
+The hostile profile runs the same mix with the operations that meet in the block pressed together. You select it with ``+sk_mix_profile=hostile`` or ``SK_MIX_PROFILE=hostile``. It keeps the setup, the phases and every check of the default profile, and it changes the step weights and the fault kinds as follows:
+
+- one step in twelve commits a slot with the rings running, one in five is ring control, and one in 27 clears CTRL.ENABLE,
+- migrations take one step in ten and invalidations one in eighteen, against one in fourteen and one in 37 in the default profile,
+- one step in seven is a bus error, most of them placed on one random beat of a burst,
+- idle steps are rare, and every step is followed by a gap of 0 to 400 cycles instead,
+- the memory behaviour changes every 200 to 6,000 cycles, inside steps as well as between them.
+
+A seed takes 60 steps on the default build and 30 on the smallest build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - What it does
+   * - slot commit
+     - Up to three decodes, sometimes a compress and sometimes an append are announced on the slot, its shadow registers are written with gaps of up to 40 cycles, and 0 to 1,500 cycles later the slot is committed once or twice in a row with a new configuration of the same layout, while every ring keeps dispatching.
+   * - control burst
+     - One to four jobs are announced on a ring, and 1 to 600 cycles later the ring is paused, drained or aborted.
+   * - enable
+     - As in the default profile, and while CTRL.ENABLE is clear a slot may be committed under its queued jobs and a ring may be aborted.
+   * - memory (also in the background)
+     - As in the default profile, with ARREADY, AWREADY and WREADY stalls of up to 85%, RVALID and BVALID gaps of up to 80%, read data interleaved between IDs in about a third of the changes and returned in the order the bursts were accepted in a fifth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Where the SLVERR is placed
+     - Expected record
+   * - Q read beat
+     - one 64-byte line of the Q rows of one job
+     - bus error, unless every row in the line is masked
+   * - new rows read beat
+     - one line of the new rows of one appending job
+     - bus error, then the step is run again
+   * - KV read beat
+     - one line of the K or V plane of one block, for 1,000 to 20,000 cycles
+     - bus error for jobs that read the line (a raw plane is read only for the lines that hold tokens of the range, a compressed plane whole)
+   * - output write beat, LSE write beat
+     - one line of the output rows or the LSE array of one job
+     - bus error
+   * - append write beat
+     - the first append write that carries one random new row, K or V
+     - bus error, then the step is run again
+   * - copy read beat, copy write beat
+     - one line of a plane that a copy or compress reads or writes, for one burst
+     - bus error
+
+A write fault fails the whole burst that carries the line, because BRESP covers a burst. The descriptor read, record write, table line and whole Q and KV faults of the default profile stay in, at lower rates.
+
+A job that is open when its slot is committed may complete with stale slot or with the status and outputs that the model gave on the generation it named. The mix also brackets the commit by the cycles around its COMMIT write and checks the following:
+
+- A job that ran on its old generation must have received the first R beat of its descriptor no later than 2 cycles after the COMMIT write ended.
+- A job that failed with stale slot must not have read its Q, and its record's AWVALID must come after the commit.
+
+A job still queued when its slot is committed with CTRL.ENABLE clear must complete with stale slot, as in the slot rewrite. A ring aborted with CTRL.ENABLE clear must complete every job it held within 40,000 cycles, before ENABLE is set again, and only its HEAD may move.
+
+An appending job that may go stale holds back its sequence until its record, so that a repeat runs before any later job of the sequence. A commit is put off when such a job already has a later job of its sequence open.
+
+A repeat of an appending step takes a random slot of its layout, so on an FP8 sequence it may store the rows with other scales than the step it repeats. The abort replay phase therefore leaves out a batch job on an FP8 sequence when a repeat on that sequence was announced between its two runs. Both runs are still compared with the model on their own. This holds in both profiles.
+
+``make test`` runs hostile seeds 101 and 102 on the default build (``test_mix_hostile``). ``make regress PROFILE=hostile`` runs ``SEEDS`` seeds from ``FIRST_SEED`` on each build of ``REGRESS_BUILDS``, at three times the steps unless ``SK_REGRESS_SCALE`` says otherwise, as items named ``test_mix_regress[hostile-BUILD-seedN]``.
+
 Running it
 ~~~~~~~~~~
 
-CI runs seeds 1 and 2 on the default and the smallest build, four pytest items. You run more seeds with ``make regress SEEDS=N``. It runs seeds 1 to N (``FIRST_SEED`` moves the start) on every build in ``REGRESS_BUILDS`` (both by default), two at a time, with three times the steps of a CI seed (``SK_REGRESS_SCALE`` sets another factor), and prints how many seeds passed and failed.
+CI runs seeds 1 and 2 on the default and the smallest build, four pytest items, and hostile seeds 101 and 102 on the default build. You run more seeds with ``make regress SEEDS=N``. It runs seeds 1 to N (``FIRST_SEED`` moves the start) on every build in ``REGRESS_BUILDS`` (both by default), two at a time, with three times the steps of a CI seed (``SK_REGRESS_SCALE`` sets another factor), and prints how many seeds passed and failed.
 
 Results
 ~~~~~~~
@@ -274,6 +341,340 @@ With the testbench of 0d292bf the item stalls in the same place on the RTL of a6
 ``test_stall_cases.py`` (``failed_translation_then_empty_job``) and the fetch unit case ``failed_slot_after_empty_job`` hang on the RTL of a61919e and of 0d292bf and pass on 34d2d34. Regression seed 7 on the default build passes on 34d2d34 and on 727dd84 (147 descriptors in 152,186 cycles, 141 matched the model, no mismatch).
 
 Earlier runs of the testbench of 2fea556 and 93bf249 found two faults of the testbench (a migration copy retried before the repeat of the append that an abort had cut short, and a poison fill of a frame with an append into it still open), a third one in the handling of a one-shot append write error across the reset (fixed in 8ab4399), and the design fault in the ring's abort walk fixed in a5396d3, which left STATUS.ABORTING set after every job of the abort had completed.
+
+Cases where operations meet
+---------------------------
+
+The top-level files below drive operations into each other at the ports: slot commits against dispatch, ring control against every step of a job, fences against traffic, error responses on every client, the limits of the codec and of the arithmetic, and the limits of the descriptor and register fields. They were written from the interface specification and the arithmetic document alone. Every job is compared with the model bit for bit and must complete exactly once. Each file runs in ``make test`` on the default build and in ``make test-small`` on the smallest build, and its longest cases run only in ``make regress``.
+
+Configuration race cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_config_race.py`` races slot commits and CTRL.ENABLE against descriptor fetch and dispatch while the rings run. A job that names a generation may either fail with stale slot or run entirely with the configuration of that generation, so the model runs every such job at the configuration of the generation it names, and stale slot is the only other status accepted. The generations of a slot differ in group, scale, causal flag, window, head dimension, page size or FP8 scales, so that a job that takes the wrong configuration does not match the model.
+
+A watch on the APB pins notes the cycle of every COMMIT and CTRL write. A job is dispatched after its descriptor beat and before its record write and, when it succeeds, before its first Q read. When the slot held only the named generation over that span, the job must succeed, and when the slot never held it, the job must be stale. Where an ordering rule of the interface specification holds a job back, the span starts at the end of the hold, so that the outcome is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it does and checks
+   * - ``commits_under_dispatch``
+     - Five rounds of 14 jobs on two rings name the current, the next or the previous generation of slot 0, and the slot is committed either 0 to 24 cycles after the first descriptor beat of the round or 120 to 900 cycles after the doorbells. GENERATION must read the count of commits.
+   * - ``commits_on_several_slots``
+     - The same rounds on five slots and all four rings, with BF16, FP8 and layout-changing series. Each slot starts at a generation of its own (1, 11, 21, 31 and 41), so that a comparison with another slot's GENERATION shows. The slots are committed back to back or each at its own cycle.
+   * - ``commit_cycle_sweep``
+     - With fixed read latency, slot 3 is committed once per round at -3 to 12 cycles from the descriptor beat of a job on ring 0 that names the next generation, with a job on ring 1 naming the current one and a compress naming the current one, which is often running when the commit lands. The generations alternate head dimension and page size. The case prints the outcome of the three jobs per offset, and each job must be stale or match the model at its own generation.
+   * - ``double_commit_sweep``
+     - The same sweep with two COMMIT writes in a row on slot 4, so that the middle generation is active for four cycles. Jobs on three rings name the middle, the last and the first generation, and each must be stale or match the model at its own generation. The two commits share one configuration, because no shadow write fits between them.
+   * - ``commits_against_slot_checks``
+     - Jobs of 2, 8 and 16 query tokens race commits of slot 2 between configurations that accept and reject them: G=4 (64 rows) against G=8 (128 rows), a reserved PAGE code, and D=128, which is above MAX_HEAD_DIM on the smallest build. A job must be stale, or be rejected or run exactly as at the generation it names, so that validation and the computation take one configuration.
+   * - ``commit_under_running_job``
+     - A 256-token job appends two rows, and the slot is committed 0 to 300 cycles after its Q read. B responses come 700 to 800 cycles late, so the jobs behind it on its sequence and ring, and two compress commands of another slot, are held until after the commit. The appending job must succeed with its own configuration, and every held job must succeed when it names the new generation and be stale otherwise. Rounds alternate between a BF16 slot that changes head dimension and page size and an FP8 slot that changes its scales and quantization factors, so that the appended rows show which factors were used.
+   * - ``commit_behind_full_completion_ring``
+     - The host stops taking records from a completion ring of four entries, so that dispatch stops with the job table full. Both slots are committed then, and the host takes the records again. Every job that HEAD had not passed after the commits must succeed when it names the new generation and be stale otherwise, although some of their descriptors were read before the commits.
+   * - ``enable_toggles``
+     - Two stale jobs and an unknown opcode announced with ENABLE clear must not complete until ENABLE is set, and ERR_INFO and ERR_TAG must then name the last of their records. ENABLE is then cleared and set again 3 to 8 cycles before and after a doorbell and a commit, and -6 to 7 cycles around the descriptor beat of a lone job, with fixed read latency. No descriptor read may be issued and no job fetched after the clear may read its Q while ENABLE is clear, and a job counts as dispatched only outside the clear intervals when its outcome is checked. CYCLES must equal the cycles with ENABLE set since COUNTER_CLEAR, within two cycles per CTRL write.
+   * - ``shadow_writes_under_jobs``
+     - Random words with random byte strobes go to the shadow registers of slot 6 while 40 jobs of slot 6 run, and slot 7 is committed about 250 times per round, also with a COMMIT write without strobes. Every job must match the model at the active configuration, slot 6 GENERATION must not move and its shadow must read back as written (CFG masked to its fields). A configuration built in the shadow one byte at a time is then committed and used, and a job of the old generation must be stale.
+   * - ``generation_wrap``
+     - Slot 5 is committed 65,535 times with back-to-back writes on the APB pins, each with exactly one wait state, so that GENERATION reads 0xFFFF. Jobs run at 0xFFFF, and the commit to 0 is raced against queued jobs that name 0xFFFF and 0, on a paused ring and on running rings. After the wrap, 0 must run with the new configuration and 0xFFFF must be stale. The case takes about 200,000 cycles, so it runs under ``make regress`` only.
+
+The wrap case is collected only when ``SK_REGRESS_SEEDS`` is set above 0, as the mix regression items are. You can run it alone with ``SK_REGRESS_SEEDS=1 python3 -m pytest -q dv/tests/test_config_race.py -k regress``.
+
+Ring control cases
+~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_ring_control.py`` pauses, drains and aborts a ring while the job at its head is in each step of its life, and checks what the interface specification gives for that step (Descriptor rings, Failed and aborted jobs, Ordering). Most cases are built from rounds. In a round a head job and a job behind it are announced on one ring and bystanders on the others, the head job is held in one step by the memory model, the control is written, and the hold is released 300 cycles later. A job announced after the control is checked too.
+
+Every job is compared with the model, and the case fails on a second record, on a JOBS_DONE count that differs from the descriptors announced, on ERR_INFO and ERR_TAG that do not name the last failing record in ring order, and on a ring that is not empty or still reads DRAINING or ABORTING at the end. The status an abort must give is taken from the bus log after the run, from the step the job was in at the abort:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step at the abort
+     - Required status
+   * - No output write offered within 16 cycles of the abort
+     - aborted
+   * - Every output line written and every write response back, or the record offered to the write port
+     - the job's own status
+   * - Output writes in flight
+     - either
+
+An aborted job must issue no transfer more than 16 cycles after the abort and none after its record, and its record must follow the last response of its KV reads, new-row reads, output writes and append writes. A pause must keep HEAD and every job not yet dispatched where they are. A drain must raise DRAINED only when every job announced before it has its record in the completion ring, and it must leave the ring paused with the job announced after it not started.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``control_of_queued_head``
+     - The head job's descriptor read is held while the ring is paused, drained or aborted. Then, without a hold, the ring is paused 150 cycles after the doorbell and aborted 1 and 300 cycles after it, which falls before, during and after dispatch. Two jobs on a paused ring are aborted and must complete aborted while the ring stays paused.
+   * - ``abort_of_rejected_and_unreadable_descriptors``
+     - An empty ring is drained and another aborted. A paused ring then holds an unknown opcode, a stale generation, a copy beyond half a frame, a descriptor whose read returns SLVERR and an attention job, and is aborted. The first three and the last must complete aborted, and the unreadable one with bus error and tag 0.
+   * - ``repeated_requests_and_disabled_engine``
+     - A second abort while the first is in progress must take the jobs announced between the two requests, and a second drain must move the recorded tail. With CTRL.ENABLE clear, an abort must still complete its queued jobs, and a drain must wait until ENABLE is set again.
+   * - ``control_of_hazard_held_head``
+     - The head job reads a sequence whose appending job on ring 0 has its append B responses held, so the head job may not dispatch. After the release it must see the appended rows.
+   * - ``control_during_control_reads``
+     - The head job's table read, Q read or new-row read is held, which holds every control read behind it on ID 14. The record of an aborted job that appends rows must follow the return of its new-row read. A job of ring 0 on the same sequence joins the held table read of an aborted head job and must complete with success.
+   * - ``control_with_kv_bursts_in_flight``
+     - The head job's KV reads are held, then the ring is aborted without a hold 1 and 200 cycles after its first KV burst, while the bursts stream.
+   * - ``control_during_softmax_and_value_work``
+     - A 64-token job of 32 rows is caught after its last KV beat. A pause round measures the cycles from that beat to the first output write, and the ring is aborted at 0, 50%, 100% and 110% of that window.
+   * - ``control_during_finalize_writes``
+     - The head job's output writes are held at W for a pause, a drain and an abort, and at B for an abort.
+   * - ``abort_swept_across_job_end``
+     - The abort is swept in six steps from the first output write to past the record's response, as a pause round measured them.
+   * - ``controls_at_random_moments``
+     - A pause round measures the cycles from a doorbell to the record's response. Five rounds then pause, drain or abort a ring picked at random, at a moment picked at random in that span, from a fixed seed.
+   * - ``control_with_record_waiting``
+     - The head job's record waits with its W data held (pause, drain and abort), then with AWREADY held low (drain and abort).
+   * - ``abort_with_records_waiting_for_ring_space``
+     - The completion ring has four entries and is kept full. Eight jobs finish and wait for room, two more stay queued, and the ring is aborted. The eight must keep their own status and the two must complete aborted. A drain of jobs whose records have no room must not raise DRAINED until the host frees the ring.
+   * - ``abort_of_invalidation_in_its_fence``
+     - A job of ring 0 has its KV bursts held, and an invalidation of its sequence on ring 3 is dispatched, with an attention job behind it. Ring 3 is paused and aborted. The invalidation must not complete while the bursts are held, and must then complete with success and keep its fence (no KV burst issued before it may end after its record).
+   * - ``control_on_two_rings_at_once``
+     - Two rings with slowed KV reads get their controls in consecutive APB writes: abort and abort, drain and abort, pause and drain, pause and abort.
+   * - ``abort_and_drain_together``
+     - A draining ring is aborted, and an aborting ring is drained. Every job announced before the abort must complete aborted, a job announced between an abort and a drain must complete with success before DRAINED, and the job announced last must wait for PAUSE to clear.
+   * - ``abort_with_copy_compress_and_invalidate``
+     - A copy, a compress, an invalidate, a second copy and an attention job wait behind an append whose B responses are held, and then behind a copy whose reads are held. The ring is paused, HEAD is read and the ring is aborted. A dispatched command must complete with its own status and its data must match the model, and a queued one must complete aborted without a copy read or write.
+   * - ``weights_rewritten_while_busy``
+     - Every ring holds 24 jobs with weights 3, 1, 1 and 1, which are rewritten to 1, 0, 2 and 4 once 24 jobs have read their Q. The dispatch order is taken from the Q reads. Over two rounds before the rewrite (after six warm-up dispatches), and two rounds that start 12 dispatches after it, each ring's count must lie between one round less and one round more than its weight allows, and no ring may take more dispatches in a row than its weight. Every ring is then aborted, and a job that had not read its Q must complete aborted without an output write.
+
+The engine reads one descriptor ahead per ring, so with short jobs a ring often has no dispatchable head when its turn comes back, and the order falls back to plain round-robin. The weights case therefore slows its jobs, with 64 tokens at LANES=512 (32 at LANES=64) and read data offered in half of the cycles, so that a ring's next descriptor arrives before its next turn.
+
+``python3 -m pytest -q dv/tests/test_ring_control.py -n 2`` passed all 34 items (17 cases on both shipped builds) on 5bb5161 on 2026-12-21, in 742 s of wall time on an 8-core machine shared with other runs (load average 17 to 18). The default build simulated 259,000 cycles in 904 s of item time and the smallest build 379,000 cycles in 317 s, so the item times are not comparable with ``dv/durations.txt``. In every abort the engine completed a job without output writes as aborted, and a job whose writes had all returned with its own status. It completed the jobs caught with output writes in flight as aborted.
+
+Fences under load
+~~~~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/test_fence_load.py`` run invalidations while jobs, copies and appends keep the ports busy. They follow the host procedures of the interface specification (Translation and the invalidation fence). A block is copied to a new frame, its entry is rewritten, the sequence (or everything) is invalidated, and the old frame is filled with NaN and infinity patterns only after the invalidation's record. Every job is checked against the model and must complete exactly once. Every invalidation is checked on the bus log. No KV read or append write issued before its descriptor beat may end after its record write, and no transaction may touch a freed frame from the record write on.
+
+A memory may answer a read with the data from before another master's write when the read was accepted first. Several cases model this for block-table lines. When the test rewrites an entry, every line read of that line that has not returned data yet is answered with the line as it stood before the rewrite, so a walk in flight brings back the old entry. The cases that do this print how many line reads were answered so.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``invalidations_back_to_back``
+     - Two rounds, each with three moved blocks of four loaded sequences and a retired table whose sequence ID is reused. Seven invalidations, by sequence and all, are announced at once on rings 2 and 3, and the job on the new table is placed behind the invalidation of its ID on the same ring. In the second round every KV read is slowed by 800 cycles, so that the fences overlap. FENCE_LAST must not exceed the longest window of the batch, and FENCE_MAX must never fall.
+   * - ``job_right_behind_invalidation``
+     - A 512-token table is cached, and its sequence ID is then given a new table with other data. The invalidation (by sequence or all) and a job on the new table are announced with one doorbell on the same ring, on an idle engine and beside an 8-row job. The job must give the model's outputs for the new table.
+   * - ``drain_with_fences_open``
+     - Three invalidations are announced on ring 2 while slow jobs run on rings 0 and 1, and a drain of ring 2 is requested at once. DRAINED[2] must not be seen before the record writes of the three invalidations.
+   * - ``invalidation_across_lookahead``
+     - Six overlapping jobs of one 640-token sequence are queued on one ring, so that the fetch runs ahead across page and job boundaries, and its table line reads are slowed by 400 cycles. Seven blocks ahead of the fetch are moved one at a time at random gaps, some with invalidate all. The job after the moves must read every new frame.
+   * - ``invalidation_under_slow_appends``
+     - A job appends 16 rows across a page boundary while its write responses are slowed by 1,500 cycles, or its W data or B responses are held for 1,200 cycles. Another block of the sequence is moved and invalidated while the row writes are open, and at least one of them must be open at the descriptor beat. The sequence is then read back.
+   * - ``fence_with_many_bursts_open``
+     - Two jobs append 16 rows each at the largest head dimension of the build, with KV reads slowed by 600 cycles and write responses by 1,500 cycles. An invalidation (all, then by sequence) arrives while the append writes and KV reads are open, and its record must follow all of them.
+   * - ``stale_walk_cut_by_invalidation``
+     - A cold job and a second job on the same line walk a table line whose read is slowed by 400 cycles. The entry of one block is rewritten under the walk, which returns the old entry. The invalidation's descriptor beat is held until 0 to 20 cycles after the line data. The job after the fence must read the new frame and never the freed one.
+   * - ``growth_under_stale_walk``
+     - A sequence grows into block 6 while a slow walk of its line is in flight, and that walk returns the line with block 6 still invalid. A job that needs block 6 is announced 0 to 200 cycles later and must succeed, because a lookup answered by an invalid entry reads the line once more.
+   * - ``walk_error_behind_invalidation``
+     - The line read of a cold job answers SLVERR, and an invalidation (of the same sequence, another one or all) has its descriptor beat 0 to 4 cycles after the error. The job must complete with bus error, and a job after it must walk the line again and succeed.
+   * - ``sequence_fence_across_heads``
+     - One sequence has tables for five layer and KV head pairs, beside two other sequences that share some of these pairs. Blocks are moved under load and invalidated by sequence or all. After the record, no old frame of any layer or head of the invalidated sequence may be read.
+   * - ``format_remap_between_jobs``
+     - Two blocks of one sequence go from BF16 to compressed (by the compress command), to FP8 and back to BF16, each step by the host procedure. The jobs over compressed and restored BF16 pages must give outputs bit-identical to the first job, the BF16 job over FP8 pages must fail with format mismatch, and FP8 jobs over the FP8 blocks alone must match the model.
+   * - ``format_remap_during_job``
+     - A long job reads 64-token pages with KV reads slowed by 300 cycles, and one block is changed and invalidated in each round. A block three ahead of the fetch goes to FP8, the block being read goes from BF16 to compressed, a compressed block being read is moved one line longer, and a compressed block being read is moved unchanged while only the K reads are slowed, so that the V plane runs ahead. The job may complete with the model's outputs or with format mismatch, except after the unchanged move, which must succeed.
+   * - ``entry_freed_during_job``
+     - The entry of a block three ahead of the fetch, or of the block being read, is rewritten as invalid on BF16 and compressed pages. The job may complete with the model's outputs or with invalid translation, and the job after it must fail with invalid translation.
+   * - ``migration_in_decode_target_run``
+     - The decode run of the utilization target (D=128, G=8, 16-token pages, eight sequences on two rings) runs without migration, then with one page in four and one page in two migrated on a third ring, four at a time. Outputs must be bit-identical to the run without migration. Utilization, the decode span and the fence latency are printed as FIGURE lines. ``make test`` runs 160-token contexts. ``make regress`` adds the 1,024-token contexts of the target as ``test_fence_load_regress`` on the default build.
+
+Bus error and memory timing cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_bus_errors.py`` answers one beat of each AXI client with an error response, and it runs jobs against read latencies and channel holds far outside the default memory timing. Every job is checked against the model and must complete exactly once. The statuses come from the interface specification (Status codes, Failed and aborted jobs and Ordering).
+
+The error cases share one procedure. A subject job is first run without an error, and its bursts on the bus log give the first beat of the client's first burst, a middle beat of a middle burst and the last beat of the last burst. The same descriptor is then announced again with a new tag, once per position, while a 96-token decode of another sequence runs on ring 1 in the other context. The middle position runs alone. The memory model answers the chosen beat of the first burst that reaches it with SLVERR or DECERR. A read burst fails only on that beat, which carries 0xA5 in every byte instead of the memory's data, and a write burst fails as a whole. The two responses alternate between positions and clients, and with ``+sk_bus_cross=1`` every position gets both. The following is required for every trial:
+
+- The failing burst must have the shape seen in the clean run and carry the error on the intended beat, or else the case was not produced.
+- The job must complete with bus error, ERR_INFO, ERR_TAG and the ERROR interrupt must name it, and the decode on ring 1 must succeed and match the model bit for bit.
+- No burst of the failed job may be offered more than 64 cycles after the failing burst ended, or after the job's record. The 64 cycles cover requests that the job had prepared before the response arrived, because the specification gives no figure.
+- Every KV read, new-row read and write of the job must have ended before its record is issued.
+- After the last position, the job must run again without an error and succeed. After the table line errors this run takes no invalidation, so a line installed from a failed read would show.
+
+The error trials run with 40 to 64 cycles of read latency and 8 to 32 cycles of write response latency to keep them short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``descriptor_and_table_line_errors``
+     - Three decodes are announced with one doorbell, and the read of the first, the second or the third descriptor fails. That descriptor must complete with tag 0 and bus error at its own ring index, and the other two must succeed. Then the three block-table lines of a 282-token decode fail in turn, with the sequence invalidated before each run so that its lines are read again.
+   * - ``query_and_new_row_errors``
+     - A step with 48 query rows and 12 new rows that cross a page boundary loses a beat of its Q rows, then of its new rows.
+   * - ``kv_read_errors``
+     - A decode over 282 tokens loses a beat of its K plane on read port 0, then of its V plane on read port 1.
+   * - ``output_and_lse_write_errors``
+     - The step of ``query_and_new_row_errors`` gets an error response to one of its output bursts, then to its LSE burst.
+   * - ``append_write_errors``
+     - The same step gets an error response to one of its row bursts. The appended rows are read back afterwards.
+   * - ``errors_with_slow_bursts_in_flight``
+     - The first K beat of the decode fails while every other KV burst of the job is answered 2,000 cycles later. Then the first row burst of the step gets DECERR while the responses to its other row bursts come 2,000 cycles later. The record must wait for all of them.
+   * - ``copy_and_compress_errors``
+     - A copy of a whole BF16 page loses a beat of a copy read (read port 1, ID 15), then gets an error response to a copy write (ID 3). A compress of the same page follows with the same two errors. Every copy write must have its response before the record. The specification states the stop rule for attention jobs only, so the case logs how many copy bursts follow the error but does not check them. Both raw planes of the destination frame count as unspecified after a failed command.
+   * - ``record_write_errors``
+     - Three jobs complete together, and the write of the first, the second or the third record gets an error response. Exactly one record write must fail, CRING_TAIL must still pass it, and the host takes the record from the beat that was sent, which must match the model. Four more jobs must then complete.
+   * - ``read_latency_extremes``
+     - A decode and an appending step on every ring and a page copy run with every read answered one cycle after its address. Then the same traffic on two rings runs with latencies spread over 1 to 2,000 cycles, and the longest latency on read port 0 must reach 1,000 cycles.
+   * - ``channel_holds``
+     - The same traffic runs three times. RVALID is held low for 5,000 cycles while both read ports have bursts open, then WREADY while the engine offers write data, then BVALID while writes wait for responses. No handshake may occur on the held channel, and every record must follow the responses of its job's output and LSE writes.
+   * - ``interleaved_beats_every_id``
+     - The same traffic over 240-token sequences runs with 150 to 250 cycles of read latency, and every read beat comes from another burst than the one before whenever another burst is ready. On read port 0 the KV IDs and ID 14, and on read port 1 the KV IDs and ID 15, must each take part in the interleaving, with a burst broken up by another ID or with a beat that breaks up another burst.
+
+Regression runs that set ``SK_REGRESS_SEEDS`` also collect ``test_bus_errors_cross``, which runs the seven error cases that alternate the responses with both responses at every position. ``make regress`` names only ``test_mix.py``, so you run it with ``SK_REGRESS_SEEDS=1 python3 -m pytest -q dv/tests/test_bus_errors.py -k cross``.
+
+``python3 -m pytest -q dv/tests/test_bus_errors.py -n 2`` ran the 22 items (11 cases on both shipped builds) on the RTL of 66ac9bf with the testbench of fdbd4ba on 2026-12-21, in 574 s of wall time on a machine loaded to 14 to 18 by other runs. The cases simulated 13,000 to 26,000 cycles on the default build and 14,000 to 70,000 on the smallest build. Three items fail, because a failed job goes on issuing requests:
+
+- ``query_and_new_row_errors`` on the default build. After an error on the first beat of the job's first Q or new-row burst, the job offers its remaining Q and new-row bursts 100 to 480 cycles after the failing burst ended. On the smallest build the Q rows take two bursts, and the second is already offered when the error arrives.
+- ``output_and_lse_write_errors`` on both builds. After an error response to the first output burst or to the LSE burst, the job writes the rest of its output, up to 1,500 cycles later.
+
+Every other item passes. Errors on K, V, table line and row writes stop the job's requests within the allowance, and every record followed the job's last data transfer. The engine reads one descriptor and one table line per burst, so for these clients the three positions are three single-beat bursts. A record is one beat, and the LSE of 48 rows is one burst of three beats. A failed copy or compress goes on with up to four copy bursts after the error, which the specification does not forbid.
+
+Codec and arithmetic limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_codec_limits.py`` drives compressed pages and the datapath to the edges of the page formats and of the arithmetic. Every job is compared with the model, and every descriptor must complete exactly once with the status that the interface specification gives. Where the specification or Arithmetic fixes a result outright (a masked row, a NaN row, a single token of weight 1.0, a flush or an overflow), the case also checks that result by hand, so that the model cannot hide a shared mistake.
+
+Streams that the model's encoder would not make are built in the test file from the rules of the interface specification (Compressed BF16): the Rice parameter from the running sums, the word order of the lanes and the padding. ``test_stream_rules`` checks, without a simulator, that these streams equal the encoder's for canonical codes and that the model decodes the others back to the original planes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``escape_on_every_element``
+     - A block of each sequence holds K and V planes in which every element of every lane takes the 24-bit escape code, at D=64, P=16 and at the largest head dimension of the build with P=64 (1.5 times the raw plane, with lines exactly full). The entry gives the stream's own line count, one line less in K, one line more, and on the smaller page also one line less in V and 4,095 lines (half frames of 256 KiB). Short planes must fail with decode error and the others succeed, for a job over the whole sequence, a job inside the block and a job past it. The bus log must show every line of a successful plane read and no line read past the entry's count.
+   * - ``rice_parameter_limits``
+     - Planes from the encoder in which every exponent delta is zero (the parameter stays at 0 from step 4), exponents jump by 4 to 7 and back (escapes and 16-bit codes at parameter 0), exponents alternate 128 apart (the parameter stays at 7), and planes of +0 and -0 (the parameter starts at 7 and decays). Each plane is also given with ones after the last code of every lane and in the padding, and with escapes forced in some lanes so that lanes take words at very different rates. The entry gives the exact count, one line more and one line less, and for the zero-delta planes also 3 lines. Short planes must fail with decode error.
+   * - ``compress_special_values``
+     - Five blocks at D=64 and D=128 hold NaN payloads, infinities, subnormals, both zeros, the largest finite values, exponents alternating 1 and 254, 0 and 128, 0 and 255, and every pattern with exponent 0 or 255. The compress command must write the encoder's stream bit for bit into frames marked with 0xA5, or the raw planes where a stream is longer, with the format and line counts in the record. The same queries are run over the raw and the compressed pages, and the outputs and LSE must be bit-identical.
+   * - ``compress_length_boundary``
+     - Planes whose streams take exactly the raw plane length and one line more, in K, in V and in both, at D=128, P=32 and on the largest page of the build. A stream of the raw length must stay compressed and a longer one must fall back to BF16 with 2PD/64 lines in the record. An FP8 slot of the same shape must give the same records, because compress reads BF16 planes. Every page is then decoded.
+   * - ``decode_with_interleaved_reads``
+     - Blocks of escape codes, mixed lanes, zero deltas and canonical codes are decoded while read data interleaves across IDs, read port 0 answers after 40 to 200 cycles and read port 1 after 100 to 250 cycles with 30% RVALID gaps and 20% ARREADY stalls. Jobs on all rings overlap with jobs over a second sequence whose V plane is one line short in one block, which must fail with decode error, and on the larger page with two compress commands.
+   * - ``fp8_limits``
+     - FP8 slots with a score factor that overflows, one that rounds below the normal range, subnormal K and V scales, an infinite K scale with a NaN V scale, and unit scales, over codes at ±448, the smallest subnormals, -0 and NaN codes on a token that one job masks. Each slot appends values that saturate, overflow, flush or are NaN, with inverse scales of 2^127, -1, 2^-126, a subnormal and NaN. With a NaN inverse scale every stored code must be 0x7F, and with a subnormal one every code must be 0x7F for an infinity or NaN and a zero of the value's sign otherwise. Rows before the range must stay masked whatever the scales.
+   * - ``score_overflow``
+     - Score factors of 0.18, 2^120 log2(e), 0, -1.44, NaN and infinity, with queries of 2^60 against K rows of ±2^100, and V of the largest finite values. A row whose only token scores minus infinity must be flagged masked with +0 outputs and an LSE of 0xFF800000. A single token must give its V row, 16 equal weights over the largest values must give infinities, and columns of equal weights over ±2^-126, ±1 and -0 must give -0 or +0 where the mean flushes, -2^-126 where it stays normal, and +0 where it cancels or sums -0. An infinite O meeting a later tile maximum 64 higher must stay infinite, and 256 higher (alpha of +0) must turn NaN.
+   * - ``single_unmasked_token``
+     - Causal slots with a window of one token, over BF16, compressed and FP8 pages, and one-token ranges. Every row sees one token, so its output must be that token's V row, with subnormals and -0 as +0 and NaN as 0x7FC0. Tokens whose K is all -0 score -0 against positive queries, and their LSE must be +0, because log2(1.0) is +0. FP8 V codes of ±1.0 with V scales 0x7F7F8000 and 0x7F7F7FFF must give ±infinity (a tie that carries out of the exponent) and 0x7F7F or 0xFF7F.
+   * - ``special_operands``
+     - A sequence and a copy that adds NaN and infinity in K and V, with query rows that hold NaN, infinity, +0, -0 and subnormals. A NaN query row must give 0x7FC0 outputs and an LSE of 0x7FC00000. Rows of zeros and subnormals must give equal results. Ranges that mask the special tokens must give the clean sequence's results, outside the V columns they reach.
+   * - ``masked_row_lse``
+     - Empty ranges inside a block and past compressed blocks, causal rows before the range, a window over tokens that score minus infinity, FP8 scores that overflow to minus infinity, and NaN and infinite queries in masked rows. masked_rows must equal the mask the rules give, and every masked row must write +0 outputs and an LSE of 0xFF800000.
+
+No case found a design fault. ``python3 -m pytest -q dv/tests/test_codec_limits.py -n 2`` passed all 23 items (the ten cases on both shipped builds and the three stream checks) with the test file of 39d608c on 2026-12-21, in 671 s of wall time and 464 s of CPU time on an 8-core machine shared with other runs (load average about 15). The ten default-build items took 238 s of CPU time together. The wall times below are the simulator's real time from the cocotb summary under that load. The CPU time of the default-build items was about 40% of the sum of their wall times. ``decode_with_interleaved_reads`` and ``escape_on_every_element`` also passed with ``SK_SEED=2`` and ``SK_SEED=3``, which change the memory's latencies and reordering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Default cycles
+     - Default wall time
+     - Smallest cycles
+     - Smallest wall time
+   * - ``escape_on_every_element``
+     - 26,127
+     - 108 s
+     - 57,020
+     - 57 s
+   * - ``rice_parameter_limits``
+     - 17,879
+     - 84 s
+     - 55,867
+     - 77 s
+   * - ``compress_special_values``
+     - 17,611
+     - 82 s
+     - 20,497
+     - 24 s
+   * - ``compress_length_boundary``
+     - 24,015
+     - 90 s
+     - 37,141
+     - 49 s
+   * - ``decode_with_interleaved_reads``
+     - 17,226
+     - 77 s
+     - 47,040
+     - 58 s
+   * - ``fp8_limits``
+     - 17,472
+     - 67 s
+     - 42,575
+     - 48 s
+   * - ``score_overflow``
+     - 12,598
+     - 47 s
+     - 25,123
+     - 31 s
+   * - ``single_unmasked_token``
+     - 16,289
+     - 70 s
+     - 52,507
+     - 66 s
+   * - ``special_operands``
+     - 6,395
+     - 23 s
+     - 12,886
+     - 11 s
+   * - ``masked_row_lse``
+     - 11,304
+     - 45 s
+     - 31,381
+     - 40 s
+
+Shapes and limits
+~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/tests/test_shape_limits.py`` drive jobs at the edges of what the descriptor fields, the slot registers and the ring registers allow. Every job is run through the reference model when it is announced, and its record, outputs, LSE and appended rows are compared with the model bit for bit. At the end every job must have exactly one record and the whole bus memory must match the model's. Each case prints one line per phase. On the smallest build the head dimension drops to 64 (``head_dim_for_build``), and every other shape stays the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it does and checks
+   * - ``sixty_four_rows_across_pages``
+     - Runs 64-row jobs (G=16 with 4 query tokens) and 16-row jobs (G=1 with 16 query tokens) at D=256 on 64-token pages. The causal edge, the window edge or both cross the page edges at 64, 128, 192 and 256, and some rows see no token. Two appends of 16 rows straddle a page edge and are read back by a later job on the same ring.
+   * - ``odd_groups_and_row_counts``
+     - Uses groups of 3, 5, 7, 13 and 15, which give 7 to 63 rows, with causal masks, windows of 1, 7 and 20 tokens and every page size. One append covers its whole range, so the job sees only its own new rows, and a 64-row job appends 16 rows across a page edge.
+   * - ``range_edges_within_a_page``
+     - Moves the start over every row of a page on 16- and 64-token pages, and the end over every row of a 16-token page and every other row of a 64-token page. Single-token ranges sit on both sides of the page edges for all three page sizes, once seen by a causal query and once masked by it.
+   * - ``long_context``
+     - Reads a 4,096-token context at D=64 with two jobs of 4 rows. One is causal from the last two tokens (G=2), and the other has 4 query tokens and a window that covers a third of the context.
+   * - ``longest_context``
+     - Runs the same two jobs with 16 rows each (G=8 and 16 query tokens) over 16,384 tokens at D=128. This case runs only in ``make regress``.
+   * - ``positions_near_the_top_of_the_field``
+     - Places ranges just below the last logical block of the 32-bit position space (P=16 and P=64). Query positions run past 2^32, a window of 2^32 - 1 is used, and an append ends at the last block. The block-table entries lie beyond a carry into address bit 32, and blocks whose low bits match are read in between. An append that would pass 2^32 and a start above the end must be rejected with bad descriptor.
+   * - ``last_block_of_the_field``
+     - Reads ranges that end at 0xFFFFFFFF, in the block that holds token 2^32 - 1 (both page sizes), and appends the rows up to 2^32 - 2.
+   * - ``fields_at_their_maxima``
+     - Interleaves five contexts whose sequence (0xFFFF), layer (0xFF) and KV head (0xFF) differ only in their top bit, so they share every cache set, using tags 0, 1, 0xFFFE and 0xFFFF, slot 7 and ring 3. It then moves block 0 of sequence 0xFFFF and invalidates that sequence. After that every context is read again and the old frame is poisoned. A failing job with tag 0xFFFF must leave ERR_INFO at 0x304 and ERR_TAG at 0xFFFF.
+   * - ``addresses_at_the_top``
+     - Sets KV_BASE to 0xFFFF000000000000 and gives a context frame 0xFFFFFFFF as its last page, so its V plane ends at 2^64, then appends into that page. Descriptor ring 0 is moved so that its last entry ends at 2^64 and is carried over its wrap. The LSE, the output rows, the Q rows, the new rows and a block-table line are each placed at 2^64 in turn.
+   * - ``frame_shift_at_its_maximum``
+     - Sets FRAME_SHIFT to 63 with KV_BASE 0, so the two frames sit at 0 and 2^63 and each V plane lies 2^62 above its K plane. It reads across both frames and appends into the second.
+   * - ``smallest_rings``
+     - Runs 48 attention and invalidation descriptors on four rings of two entries (ring 1 with SIZE 0, which acts as 1) and a completion ring of two entries. Ring indices must alternate between 0 and 1. HEAD, CRING_TAIL and JOBS_DONE must match the host at the end.
+   * - ``largest_rings``
+     - Places 600 short descriptors and one attention job on each of two rings of 65,536 entries (ring 1 with SIZE 31, which acts as 16), with a completion ring of 65,536. HEAD and CRING_TAIL are checked at the end.
+   * - ``largest_rings_wrap``
+     - Pushes 65,836 short descriptors and nine attention jobs through a ring of 65,536 entries and a completion ring of the same size, so both 16-bit indices wrap. This case runs only in ``make regress``.
+
+
+The short descriptors of the ring cases carry unknown opcodes (bad descriptor) or invalidate all. They are read with a latency of 2 cycles, so thousands of them pass in a few hundred thousand cycles. ``make regress`` collects the two long cases (``test_shape_limits_regress``) once per build in ``REGRESS_BUILDS`` whenever ``SEEDS`` is above 0.
+
+On the RTL of 66ac9bf two cases stopped on checker assertions, and both were faults of the checkers, not of the design. The page decoder checker formed the end of the last logical block in 32 bits, so ``last_block_of_the_field`` stopped when the first job read the block that ends at 2^32. The write-response checker of the finalize arbiter compared two 16-bit counts that wrap, so ``largest_rings_wrap`` stopped near the 65,536th record. Both checkers compare exactly now, and ``last_block_of_the_field`` passes on both builds with its outputs equal to the model's.
 
 Parameter sweeps
 ----------------
