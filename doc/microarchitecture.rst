@@ -318,6 +318,8 @@ Ports and side channels
 
 Each port arbitrates round-robin between KV bursts and its side channel into a register slice that drives AR, and registers each R beat before routing it by ID. RREADY stays high out of reset, because each read has its buffer space reserved before it is issued. The control channel on port 0 (ID 14) serves ``desc_rd``, ``line_rd``, ``q_rd`` and ``new_rd`` round-robin, and the copy channel on port 1 (ID 15) serves ``copy_rd``. Each side channel has a 128-beat response buffer, issues a read only with credit for all its beats, allows eight reads outstanding and returns responses in issue order.
 
+Each client request carries its context (``req_ctx``), and each client drives a cancel bit per context (``req_cancel``). A request is held in its client's register slice until it is issued, so a request of a cancelled context can still be waiting there, behind buffer credits or other clients. Such a request is never issued. It is dropped once every earlier read of the same client has returned its last beat, and the client sees a one-cycle ``rsp_drop`` in place of its data, in request order. A drop takes no credit and leaves the other clients and contexts alone. The Q load cancels a killed or released context and the append engine cancels its stopped job, while the descriptor, line and copy clients never cancel.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 50
@@ -496,11 +498,11 @@ A killed context is wound down as follows:
 
 * The fetch issues nothing more for it, skips its returning beats in the ROB, and sends the ``job_end`` beats once all bursts of the context have returned. Lookups already in the walker are answered and released at once.
 * The decoders drop its data beats and pass ``job_end``. The tile buffers close a partial tile at the job end, the arrays run whatever they hold, and the value array drops unmatched P rows or V tiles.
-* The Q load stops after its offered read, and the score array's Q loader treats a killed context as loaded.
+* The Q load stops after its offered read and cancels the context's reads in the control channel, so reads without an address are dropped. The score array's Q loader treats a killed context as loaded.
 * Finalize samples the kill when it accepts ``done``. A killed job skips its reads and writes, releases its context at the hand-off and sends ``EV_OUTPUT_DONE`` with success, which leaves the table's first error in place. A kill that arrives later reaches finalize through the per-job kill vector (``job_kill``, driven by the job table through ``sk_dispatch_if`` and ``sk_ctx_if``): the output writer offers no further address, gives the bursts already offered all their beats, drops the rest of the job's beats, and sends ``EV_OUTPUT_DONE`` after the responses of the bursts issued.
-* The append engine stops issuing reads and writes, waits for those in flight, releases its unused translations and sends ``EV_APPEND_DONE``.
+* The append engine stops issuing reads and writes, cancels its new-row reads that have no address yet, waits for those in flight, releases its unused translations and sends ``EV_APPEND_DONE``.
 
-The record of a killed job waits only for ``EV_OUTPUT_DONE`` and, with new rows, ``EV_APPEND_DONE``. Q load reads and walker lookups of the job can therefore still be outstanding when the record is written. The store keeps the context busy until its Q reads return, and the fetch releases the late translations as they arrive.
+The record of a killed job waits only for ``EV_OUTPUT_DONE`` and, with new rows, ``EV_APPEND_DONE``. Q load reads and walker lookups of the job can therefore still be outstanding when the record is written. The store keeps the context busy until its Q reads have returned or been dropped, and the fetch releases the late translations as they arrive.
 
 Abort of a ring is a one-cycle ``abort_request``. The table marks all running attention entries of that ring aborted and killed, while copy, compress and invalidation entries run to completion. The ring records its tail, reads the descriptors from its head to that tail even while paused or disabled, and completes each as a reject with status aborted (bus error when it cannot be read). It reports aborting until its head has reached the recorded tail and no aborted entry of the ring is left. Descriptors announced after the request are checked and dispatched as usual once the head has reached that tail, and they can take the head past it while aborted jobs still run. Drain records the tail in the same way, stops offering at it and pulses ``drained`` once the ring has no entry left in the table.
 

@@ -131,6 +131,7 @@ module sk_bt_walker_formal
   assign line_rd.rsp_valid = line_rsp_valid && reads_open != '0;
   assign line_rd.rsp_error = BUS_ERRORS && line_rsp_error;
   assign line_rd.rsp_last = 1'b1;
+  assign line_rd.rsp_drop = 1'b0;
   assign read_seq_head = read_seq[0];
 
   always_comb begin

@@ -6,6 +6,7 @@ module sk_append_copy_fill
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              setup,
+    input  logic           [       CTX_W-1:0] ctx,
     input  logic           [      ADDR_W-1:0] new_addr,
     input  logic           [             4:0] new_rows,
     input  logic           [             1:0] row_shift_next,
@@ -54,12 +55,16 @@ module sk_append_copy_fill
   endfunction
 
   // Offer reads until the rows are requested or the job stops
+  // The channel drops a stopped job's reads that have no address yet, and the offered one with
+  // them.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      new_rd.req_valid <= 1'b0;
-      new_rd.rsp_ready <= 1'b0;
+      new_rd.req_valid  <= 1'b0;
+      new_rd.rsp_ready  <= 1'b0;
+      new_rd.req_cancel <= '0;
     end else begin
-      new_rd.rsp_ready <= 1'b1;
+      new_rd.rsp_ready  <= 1'b1;
+      new_rd.req_cancel <= stop ? CONTEXTS'(1) << ctx : '0;
       if (setup) begin
         new_rd.req_valid <= 1'b1;
       end else if (read_take) begin
@@ -73,6 +78,7 @@ module sk_append_copy_fill
       read_addr <= new_addr;
       read_left <= setup_total;
       read_total <= setup_total;
+      new_rd.req_ctx <= ctx;
       new_rd.req_addr <= new_addr;
       new_rd.req_beats <= split_beats(new_addr[11:LINE_SHIFT], setup_total);
     end else if (read_take) begin
@@ -83,13 +89,13 @@ module sk_append_copy_fill
     end
   end
 
-  // Count beats in flight
+  // Count reads in flight, each ending at its last beat or its drop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_out <= '0;
     end else begin
-      read_out <= read_out + (read_take ? ReadBeatsWidth'(new_rd.req_beats) : '0) -
-          ReadBeatsWidth'(rsp_take);
+      read_out <= read_out + ReadBeatsWidth'(read_take) -
+          ReadBeatsWidth'((rsp_take && new_rd.rsp_last) || new_rd.rsp_drop);
     end
   end
 

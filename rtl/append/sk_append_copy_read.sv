@@ -83,6 +83,10 @@ module sk_append_copy_read
 
   assign issuing = left != '0;
 
+  // Keep every offered copy read
+  assign copy_rd.req_ctx = '0;
+  assign copy_rd.req_cancel = '0;
+
   // Reserve space from the offer until the beat leaves
   always_ff @(posedge clk) begin
     if (!rst_n) begin

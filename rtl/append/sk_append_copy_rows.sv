@@ -200,6 +200,7 @@ module sk_append_copy_rows
       .clk           (clk),
       .rst_n         (rst_n),
       .setup         (job_state == JOB_SETUP),
+      .ctx           (job_ctx),
       .new_addr      (job.new_addr),
       .new_rows      (job.new_rows),
       .row_shift_next(row_shift_next),

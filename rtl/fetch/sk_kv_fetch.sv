@@ -104,6 +104,9 @@ module sk_kv_fetch
   logic           [CONTROL_CLIENTS-1:0] control_req_ready;
   logic           [         ADDR_W-1:0] control_req_addr  [CONTROL_CLIENTS];
   logic           [        BEATS_W-1:0] control_req_beats [CONTROL_CLIENTS];
+  logic           [          CTX_W-1:0] control_req_ctx   [CONTROL_CLIENTS];
+  logic           [       CONTEXTS-1:0] control_req_cancel[CONTROL_CLIENTS];
+  logic           [CONTROL_CLIENTS-1:0] control_rsp_drop;
   logic           [CONTROL_CLIENTS-1:0] control_rsp_valid;
   logic           [CONTROL_CLIENTS-1:0] control_rsp_ready;
   logic           [         DATA_W-1:0] control_rsp_data;
@@ -253,6 +256,13 @@ module sk_kv_fetch
           q_rd.req_beats,
           new_rd.req_beats
       };
+  assign control_req_ctx = '{desc_rd.req_ctx, line_rd.req_ctx, q_rd.req_ctx, new_rd.req_ctx};
+  assign control_req_cancel = '{
+          desc_rd.req_cancel,
+          line_rd.req_cancel,
+          q_rd.req_cancel,
+          new_rd.req_cancel
+      };
   assign control_rsp_ready = {
     new_rd.rsp_ready, q_rd.rsp_ready, line_rd.rsp_ready, desc_rd.rsp_ready
   };
@@ -276,55 +286,65 @@ module sk_kv_fetch
   assign line_rd.rsp_error = control_rsp_error;
   assign q_rd.rsp_error = control_rsp_error;
   assign new_rd.rsp_error = control_rsp_error;
+  assign desc_rd.rsp_drop = control_rsp_drop[0];
+  assign line_rd.rsp_drop = control_rsp_drop[1];
+  assign q_rd.rsp_drop = control_rsp_drop[2];
+  assign new_rd.rsp_drop = control_rsp_drop[3];
 
   sk_kv_fetch_side #(
       .CLIENTS     (CONTROL_CLIENTS),
       .BUFFER_BEATS(CONTROL_BEATS)
   ) u_control (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(control_req_valid),
-      .req_ready(control_req_ready),
-      .req_addr (control_req_addr),
-      .req_beats(control_req_beats),
-      .rsp_valid(control_rsp_valid),
-      .rsp_ready(control_rsp_ready),
-      .rsp_data (control_rsp_data),
-      .rsp_last (control_rsp_last),
-      .rsp_error(control_rsp_error),
-      .ar_valid (side_valid[0]),
-      .ar_addr  (side_addr[0]),
-      .ar_len   (side_len[0]),
-      .ar_taken (side_taken[0]),
-      .r_valid  (r_side_valid[0]),
-      .r_data   (r_data[0]),
-      .r_error  (r_error[0]),
-      .r_last   (r_last[0])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (control_req_valid),
+      .req_ready (control_req_ready),
+      .req_addr  (control_req_addr),
+      .req_beats (control_req_beats),
+      .req_ctx   (control_req_ctx),
+      .req_cancel(control_req_cancel),
+      .rsp_valid (control_rsp_valid),
+      .rsp_ready (control_rsp_ready),
+      .rsp_data  (control_rsp_data),
+      .rsp_last  (control_rsp_last),
+      .rsp_error (control_rsp_error),
+      .rsp_drop  (control_rsp_drop),
+      .ar_valid  (side_valid[0]),
+      .ar_addr   (side_addr[0]),
+      .ar_len    (side_len[0]),
+      .ar_taken  (side_taken[0]),
+      .r_valid   (r_side_valid[0]),
+      .r_data    (r_data[0]),
+      .r_error   (r_error[0]),
+      .r_last    (r_last[0])
   );
 
   sk_kv_fetch_side #(
       .CLIENTS     (1),
       .BUFFER_BEATS(COPY_BEATS)
   ) u_copy (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(copy_rd.req_valid),
-      .req_ready(copy_rd.req_ready),
-      .req_addr ('{copy_rd.req_addr}),
-      .req_beats('{copy_rd.req_beats}),
-      .rsp_valid(copy_rsp_valid),
-      .rsp_ready(copy_rd.rsp_ready),
-      .rsp_data (copy_rd.rsp_data),
-      .rsp_last (copy_rd.rsp_last),
-      .rsp_error(copy_rd.rsp_error),
-      .ar_valid (side_valid[1]),
-      .ar_addr  (side_addr[1]),
-      .ar_len   (side_len[1]),
-      .ar_taken (side_taken[1]),
-      .r_valid  (r_side_valid[1]),
-      .r_data   (r_data[1]),
-      .r_error  (r_error[1]),
-      .r_last   (r_last[1])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (copy_rd.req_valid),
+      .req_ready (copy_rd.req_ready),
+      .req_addr  ('{copy_rd.req_addr}),
+      .req_beats ('{copy_rd.req_beats}),
+      .req_ctx   ('{copy_rd.req_ctx}),
+      .req_cancel('{copy_rd.req_cancel}),
+      .rsp_valid (copy_rsp_valid),
+      .rsp_ready (copy_rd.rsp_ready),
+      .rsp_data  (copy_rd.rsp_data),
+      .rsp_last  (copy_rd.rsp_last),
+      .rsp_error (copy_rd.rsp_error),
+      .rsp_drop  (copy_rd.rsp_drop),
+      .ar_valid  (side_valid[1]),
+      .ar_addr   (side_addr[1]),
+      .ar_len    (side_len[1]),
+      .ar_taken  (side_taken[1]),
+      .r_valid   (r_side_valid[1]),
+      .r_data    (r_data[1]),
+      .r_error   (r_error[1]),
+      .r_last    (r_last[1])
   );
 
   assign copy_rd.rsp_valid = copy_rsp_valid;

@@ -8,32 +8,36 @@ module sk_kv_fetch_side
     parameter int BUFFER_BEATS = 128,
     localparam int ClientWidth = (CLIENTS > 1) ? $clog2(CLIENTS) : 1
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic [CLIENTS-1:0] req_valid,
-    output logic [CLIENTS-1:0] req_ready,
-    input  logic [ ADDR_W-1:0] req_addr [CLIENTS],
-    input  logic [BEATS_W-1:0] req_beats[CLIENTS],
-    output logic [CLIENTS-1:0] rsp_valid,
-    input  logic [CLIENTS-1:0] rsp_ready,
-    output logic [ DATA_W-1:0] rsp_data,
-    output logic               rsp_last,
-    output logic               rsp_error,
-    output logic               ar_valid,
-    output logic [ ADDR_W-1:0] ar_addr,
-    output logic [        7:0] ar_len,
-    input  logic               ar_taken,
-    input  logic               r_valid,
-    input  logic [ DATA_W-1:0] r_data,
-    input  logic               r_error,
-    input  logic               r_last
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic [ CLIENTS-1:0] req_valid,
+    output logic [ CLIENTS-1:0] req_ready,
+    input  logic [  ADDR_W-1:0] req_addr  [CLIENTS],
+    input  logic [ BEATS_W-1:0] req_beats [CLIENTS],
+    input  logic [   CTX_W-1:0] req_ctx   [CLIENTS],
+    input  logic [CONTEXTS-1:0] req_cancel[CLIENTS],
+    output logic [ CLIENTS-1:0] rsp_valid,
+    input  logic [ CLIENTS-1:0] rsp_ready,
+    output logic [  DATA_W-1:0] rsp_data,
+    output logic                rsp_last,
+    output logic                rsp_error,
+    output logic [ CLIENTS-1:0] rsp_drop,
+    output logic                ar_valid,
+    output logic [  ADDR_W-1:0] ar_addr,
+    output logic [         7:0] ar_len,
+    input  logic                ar_taken,
+    input  logic                r_valid,
+    input  logic [  DATA_W-1:0] r_data,
+    input  logic                r_error,
+    input  logic                r_last
 );
 
-  localparam int RequestWidth = ADDR_W + BEATS_W;
+  localparam int RequestWidth = CTX_W + ADDR_W + BEATS_W;
   localparam int CreditWidth = $clog2(BUFFER_BEATS + 1);
   localparam int BufferWidth = DATA_W + 2 + ClientWidth;
 
   typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
     logic [ADDR_W-1:0]  addr;
     logic [BEATS_W-1:0] beats;
   } side_request_t;
@@ -41,9 +45,14 @@ module sk_kv_fetch_side
   side_request_t                               request       [CLIENTS];
   logic          [                CLIENTS-1:0] request_valid;
   logic          [                CLIENTS-1:0] request_take;
+  logic          [                CLIENTS-1:0] request_live;
+  logic          [                CLIENTS-1:0] cancelled;
+  logic          [                CLIENTS-1:0] drop;
+  logic          [            CreditWidth-1:0] reads_out     [CLIENTS];
   logic          [                CLIENTS-1:0] grant;
   logic          [            ClientWidth-1:0] grant_index;
-  side_request_t                               granted;
+  logic          [                 ADDR_W-1:0] granted_addr;
+  logic          [                BEATS_W-1:0] granted_beats;
   logic          [            CreditWidth-1:0] credits;
   logic                                        route_ready;
   logic          [            ClientWidth-1:0] route_client;
@@ -69,11 +78,31 @@ module sk_kv_fetch_side
         .rst_n    (rst_n),
         .in_valid (req_valid[client]),
         .in_ready (req_ready[client]),
-        .in_data  ({req_addr[client], req_beats[client]}),
+        .in_data  ({req_ctx[client], req_addr[client], req_beats[client]}),
         .out_valid(request_valid[client]),
         .out_ready(request_take[client]),
         .out_data (request[client])
     );
+  end
+
+  // Drop cancelled requests without an address
+  // A drop waits until every earlier read of its client has returned, so the client sees it in
+  // request order. Credits are only reserved at the address, so a drop leaves them alone.
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_drop
+    assign cancelled[client] = req_cancel[client][request[client].ctx];
+    assign request_live[client] = request_valid[client] && !cancelled[client];
+    assign drop[client] = request_valid[client] && cancelled[client] && reads_out[client] == '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        reads_out[client] <= '0;
+        rsp_drop[client]  <= 1'b0;
+      end else begin
+        reads_out[client] <= reads_out[client] + CreditWidth'(ar_taken && grant[client]) -
+            CreditWidth'(pop && rsp_last && beat_client == ClientWidth'(client));
+        rsp_drop[client] <= drop[client];
+      end
+    end
   end
 
   // Issue round-robin, only with buffer space for every beat
@@ -82,23 +111,24 @@ module sk_kv_fetch_side
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (request_valid),
+      .request    (request_live),
       .advance    (ar_taken),
       .grant      (grant),
       .grant_index(grant_index)
   );
 
-  assign granted = request[grant_index];
-  assign ar_valid = |request_valid && route_ready && CreditWidth'(granted.beats) <= credits;
-  assign ar_addr = granted.addr;
-  assign ar_len = 8'(granted.beats - 1'b1);
-  assign request_take = ar_taken ? grant : '0;
+  assign granted_addr = request[grant_index].addr;
+  assign granted_beats = request[grant_index].beats;
+  assign ar_valid = |request_live && route_ready && CreditWidth'(granted_beats) <= credits;
+  assign ar_addr = granted_addr;
+  assign ar_len = 8'(granted_beats - 1'b1);
+  assign request_take = (ar_taken ? grant : '0) | drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits <= CreditWidth'(BUFFER_BEATS);
     end else begin
-      credits <= credits - (ar_taken ? CreditWidth'(granted.beats) : '0) + CreditWidth'(pop);
+      credits <= credits - (ar_taken ? CreditWidth'(granted_beats) : '0) + CreditWidth'(pop);
     end
   end
 

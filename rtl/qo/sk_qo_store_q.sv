@@ -93,6 +93,8 @@ module sk_qo_store_q
   end
 
   // Stop a killed or released load after the offered request
+  // The channel drops the stopped context's reads that have no address yet, and the offered one
+  // with them.
   assign gen_stop = gen_active && !q_rd.req_valid && stop[gen_ctx];
   assign gen_finish = gen_active && ((req_take && next_left == '0) || gen_stop);
   assign pending_pop = pending_valid && !gen_active;
@@ -101,7 +103,9 @@ module sk_qo_store_q
     if (!rst_n) begin
       gen_active <= 1'b0;
       q_rd.req_valid <= 1'b0;
+      q_rd.req_cancel <= '0;
     end else begin
+      q_rd.req_cancel <= stop;
       if (pending_pop) begin
         gen_active <= 1'b1;
       end else if (gen_finish) begin
@@ -122,6 +126,7 @@ module sk_qo_store_q
       gen_addr <= job[pending_ctx].q_addr;
       gen_left <= start_beats;
       q_rd.req_addr <= job[pending_ctx].q_addr;
+      q_rd.req_ctx <= pending_ctx;
       q_rd.req_beats <= read_beats(job[pending_ctx].q_addr[11:LINE_SHIFT], start_beats);
     end else if (req_take) begin
       gen_addr <= next_addr;
@@ -166,7 +171,7 @@ module sk_qo_store_q
   logic [       CONTEXTS-1:0] error_seen;
 
   assign rsp_take  = q_rd.rsp_valid && q_rd.rsp_ready;
-  assign track_pop = rsp_take && q_rd.rsp_last;
+  assign track_pop = (rsp_take && q_rd.rsp_last) || q_rd.rsp_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

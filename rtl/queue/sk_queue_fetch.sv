@@ -63,6 +63,10 @@ module sk_queue_fetch
 
   assign desc_rd.req_beats = BEATS_W'(1);
 
+  // Keep descriptor reads, which belong to no job
+  assign desc_rd.req_ctx = '0;
+  assign desc_rd.req_cancel = '0;
+
   // Ring of every accepted read, answered in order
   sk_fifo #(
       .WIDTH(QUEUE_W),

@@ -124,6 +124,10 @@ module sk_bt_walker_walks
 
   assign line_rd.req_beats = BEATS_W'(1);
 
+  // Keep line reads, which answer every waiting job
+  assign line_rd.req_ctx = '0;
+  assign line_rd.req_cancel = '0;
+
   // Keep walks in read order
   sk_fifo #(
       .WIDTH(WALK_W),

@@ -39,23 +39,29 @@ module sk_syn_append_copy
     output logic new_rd_req_valid,
     output logic [ADDR_W-1:0] new_rd_req_addr,
     output logic [BEATS_W-1:0] new_rd_req_beats,
+    output logic [CTX_W-1:0] new_rd_req_ctx,
+    output logic [CONTEXTS-1:0] new_rd_req_cancel,
     input logic new_rd_req_ready,
     input logic new_rd_rsp_valid,
     output logic new_rd_rsp_ready,
     input logic [DATA_W-1:0] new_rd_rsp_data,
     input logic new_rd_rsp_last,
     input logic new_rd_rsp_error,
+    input logic new_rd_rsp_drop,
 
     // Copy reads
     output logic copy_rd_req_valid,
     output logic [ADDR_W-1:0] copy_rd_req_addr,
     output logic [BEATS_W-1:0] copy_rd_req_beats,
+    output logic [CTX_W-1:0] copy_rd_req_ctx,
+    output logic [CONTEXTS-1:0] copy_rd_req_cancel,
     input logic copy_rd_req_ready,
     input logic copy_rd_rsp_valid,
     output logic copy_rd_rsp_ready,
     input logic [DATA_W-1:0] copy_rd_rsp_data,
     input logic copy_rd_rsp_last,
     input logic copy_rd_rsp_error,
+    input logic copy_rd_rsp_drop,
 
     // Translations
     output logic xlat_req_valid,
@@ -168,23 +174,29 @@ module sk_syn_append_copy
   assign new_rd_req_valid = new_rd_if.req_valid;
   assign new_rd_req_addr = new_rd_if.req_addr;
   assign new_rd_req_beats = new_rd_if.req_beats;
+  assign new_rd_req_ctx = new_rd_if.req_ctx;
+  assign new_rd_req_cancel = new_rd_if.req_cancel;
   assign new_rd_if.req_ready = new_rd_req_ready;
   assign new_rd_if.rsp_valid = new_rd_rsp_valid;
   assign new_rd_rsp_ready = new_rd_if.rsp_ready;
   assign new_rd_if.rsp_data = new_rd_rsp_data;
   assign new_rd_if.rsp_last = new_rd_rsp_last;
   assign new_rd_if.rsp_error = new_rd_rsp_error;
+  assign new_rd_if.rsp_drop = new_rd_rsp_drop;
 
   // Connect copy reads
   assign copy_rd_req_valid = copy_rd_if.req_valid;
   assign copy_rd_req_addr = copy_rd_if.req_addr;
   assign copy_rd_req_beats = copy_rd_if.req_beats;
+  assign copy_rd_req_ctx = copy_rd_if.req_ctx;
+  assign copy_rd_req_cancel = copy_rd_if.req_cancel;
   assign copy_rd_if.req_ready = copy_rd_req_ready;
   assign copy_rd_if.rsp_valid = copy_rd_rsp_valid;
   assign copy_rd_rsp_ready = copy_rd_if.rsp_ready;
   assign copy_rd_if.rsp_data = copy_rd_rsp_data;
   assign copy_rd_if.rsp_last = copy_rd_rsp_last;
   assign copy_rd_if.rsp_error = copy_rd_rsp_error;
+  assign copy_rd_if.rsp_drop = copy_rd_rsp_drop;
 
   // Connect translations
   assign xlat_req_valid = xlat_if.req_valid;

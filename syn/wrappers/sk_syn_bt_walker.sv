@@ -55,12 +55,15 @@ module sk_syn_bt_walker
     output logic line_rd_req_valid,
     output logic [ADDR_W-1:0] line_rd_req_addr,
     output logic [BEATS_W-1:0] line_rd_req_beats,
+    output logic [CTX_W-1:0] line_rd_req_ctx,
+    output logic [CONTEXTS-1:0] line_rd_req_cancel,
     input logic line_rd_req_ready,
     input logic line_rd_rsp_valid,
     output logic line_rd_rsp_ready,
     input logic [DATA_W-1:0] line_rd_rsp_data,
     input logic line_rd_rsp_last,
     input logic line_rd_rsp_error,
+    input logic line_rd_rsp_drop,
 
     // Status and counters
     output logic stat_btc_hit,
@@ -123,12 +126,15 @@ module sk_syn_bt_walker
   assign line_rd_req_valid = line_rd_if.req_valid;
   assign line_rd_req_addr = line_rd_if.req_addr;
   assign line_rd_req_beats = line_rd_if.req_beats;
+  assign line_rd_req_ctx = line_rd_if.req_ctx;
+  assign line_rd_req_cancel = line_rd_if.req_cancel;
   assign line_rd_if.req_ready = line_rd_req_ready;
   assign line_rd_if.rsp_valid = line_rd_rsp_valid;
   assign line_rd_rsp_ready = line_rd_if.rsp_ready;
   assign line_rd_if.rsp_data = line_rd_rsp_data;
   assign line_rd_if.rsp_last = line_rd_rsp_last;
   assign line_rd_if.rsp_error = line_rd_rsp_error;
+  assign line_rd_if.rsp_drop = line_rd_rsp_drop;
 
   // Connect status and counters
   assign stat_btc_hit = stat_if.btc_hit;

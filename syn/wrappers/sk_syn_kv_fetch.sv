@@ -63,56 +63,71 @@ module sk_syn_kv_fetch
     input logic desc_rd_req_valid,
     input logic [ADDR_W-1:0] desc_rd_req_addr,
     input logic [BEATS_W-1:0] desc_rd_req_beats,
+    input logic [CTX_W-1:0] desc_rd_req_ctx,
+    input logic [CONTEXTS-1:0] desc_rd_req_cancel,
     output logic desc_rd_req_ready,
     output logic desc_rd_rsp_valid,
     input logic desc_rd_rsp_ready,
     output logic [DATA_W-1:0] desc_rd_rsp_data,
     output logic desc_rd_rsp_last,
     output logic desc_rd_rsp_error,
+    output logic desc_rd_rsp_drop,
 
     // Block-table line reads
     input logic line_rd_req_valid,
     input logic [ADDR_W-1:0] line_rd_req_addr,
     input logic [BEATS_W-1:0] line_rd_req_beats,
+    input logic [CTX_W-1:0] line_rd_req_ctx,
+    input logic [CONTEXTS-1:0] line_rd_req_cancel,
     output logic line_rd_req_ready,
     output logic line_rd_rsp_valid,
     input logic line_rd_rsp_ready,
     output logic [DATA_W-1:0] line_rd_rsp_data,
     output logic line_rd_rsp_last,
     output logic line_rd_rsp_error,
+    output logic line_rd_rsp_drop,
 
     // Q reads
     input logic q_rd_req_valid,
     input logic [ADDR_W-1:0] q_rd_req_addr,
     input logic [BEATS_W-1:0] q_rd_req_beats,
+    input logic [CTX_W-1:0] q_rd_req_ctx,
+    input logic [CONTEXTS-1:0] q_rd_req_cancel,
     output logic q_rd_req_ready,
     output logic q_rd_rsp_valid,
     input logic q_rd_rsp_ready,
     output logic [DATA_W-1:0] q_rd_rsp_data,
     output logic q_rd_rsp_last,
     output logic q_rd_rsp_error,
+    output logic q_rd_rsp_drop,
 
     // New-row reads
     input logic new_rd_req_valid,
     input logic [ADDR_W-1:0] new_rd_req_addr,
     input logic [BEATS_W-1:0] new_rd_req_beats,
+    input logic [CTX_W-1:0] new_rd_req_ctx,
+    input logic [CONTEXTS-1:0] new_rd_req_cancel,
     output logic new_rd_req_ready,
     output logic new_rd_rsp_valid,
     input logic new_rd_rsp_ready,
     output logic [DATA_W-1:0] new_rd_rsp_data,
     output logic new_rd_rsp_last,
     output logic new_rd_rsp_error,
+    output logic new_rd_rsp_drop,
 
     // Copy reads
     input logic copy_rd_req_valid,
     input logic [ADDR_W-1:0] copy_rd_req_addr,
     input logic [BEATS_W-1:0] copy_rd_req_beats,
+    input logic [CTX_W-1:0] copy_rd_req_ctx,
+    input logic [CONTEXTS-1:0] copy_rd_req_cancel,
     output logic copy_rd_req_ready,
     output logic copy_rd_rsp_valid,
     input logic copy_rd_rsp_ready,
     output logic [DATA_W-1:0] copy_rd_rsp_data,
     output logic copy_rd_rsp_last,
     output logic copy_rd_rsp_error,
+    output logic copy_rd_rsp_drop,
 
     // Translations
     output logic xlat_req_valid,
@@ -230,56 +245,71 @@ module sk_syn_kv_fetch
   assign desc_rd_if.req_valid = desc_rd_req_valid;
   assign desc_rd_if.req_addr = desc_rd_req_addr;
   assign desc_rd_if.req_beats = desc_rd_req_beats;
+  assign desc_rd_if.req_ctx = desc_rd_req_ctx;
+  assign desc_rd_if.req_cancel = desc_rd_req_cancel;
   assign desc_rd_req_ready = desc_rd_if.req_ready;
   assign desc_rd_rsp_valid = desc_rd_if.rsp_valid;
   assign desc_rd_if.rsp_ready = desc_rd_rsp_ready;
   assign desc_rd_rsp_data = desc_rd_if.rsp_data;
   assign desc_rd_rsp_last = desc_rd_if.rsp_last;
   assign desc_rd_rsp_error = desc_rd_if.rsp_error;
+  assign desc_rd_rsp_drop = desc_rd_if.rsp_drop;
 
   // Connect block-table line reads
   assign line_rd_if.req_valid = line_rd_req_valid;
   assign line_rd_if.req_addr = line_rd_req_addr;
   assign line_rd_if.req_beats = line_rd_req_beats;
+  assign line_rd_if.req_ctx = line_rd_req_ctx;
+  assign line_rd_if.req_cancel = line_rd_req_cancel;
   assign line_rd_req_ready = line_rd_if.req_ready;
   assign line_rd_rsp_valid = line_rd_if.rsp_valid;
   assign line_rd_if.rsp_ready = line_rd_rsp_ready;
   assign line_rd_rsp_data = line_rd_if.rsp_data;
   assign line_rd_rsp_last = line_rd_if.rsp_last;
   assign line_rd_rsp_error = line_rd_if.rsp_error;
+  assign line_rd_rsp_drop = line_rd_if.rsp_drop;
 
   // Connect Q reads
   assign q_rd_if.req_valid = q_rd_req_valid;
   assign q_rd_if.req_addr = q_rd_req_addr;
   assign q_rd_if.req_beats = q_rd_req_beats;
+  assign q_rd_if.req_ctx = q_rd_req_ctx;
+  assign q_rd_if.req_cancel = q_rd_req_cancel;
   assign q_rd_req_ready = q_rd_if.req_ready;
   assign q_rd_rsp_valid = q_rd_if.rsp_valid;
   assign q_rd_if.rsp_ready = q_rd_rsp_ready;
   assign q_rd_rsp_data = q_rd_if.rsp_data;
   assign q_rd_rsp_last = q_rd_if.rsp_last;
   assign q_rd_rsp_error = q_rd_if.rsp_error;
+  assign q_rd_rsp_drop = q_rd_if.rsp_drop;
 
   // Connect new-row reads
   assign new_rd_if.req_valid = new_rd_req_valid;
   assign new_rd_if.req_addr = new_rd_req_addr;
   assign new_rd_if.req_beats = new_rd_req_beats;
+  assign new_rd_if.req_ctx = new_rd_req_ctx;
+  assign new_rd_if.req_cancel = new_rd_req_cancel;
   assign new_rd_req_ready = new_rd_if.req_ready;
   assign new_rd_rsp_valid = new_rd_if.rsp_valid;
   assign new_rd_if.rsp_ready = new_rd_rsp_ready;
   assign new_rd_rsp_data = new_rd_if.rsp_data;
   assign new_rd_rsp_last = new_rd_if.rsp_last;
   assign new_rd_rsp_error = new_rd_if.rsp_error;
+  assign new_rd_rsp_drop = new_rd_if.rsp_drop;
 
   // Connect copy reads
   assign copy_rd_if.req_valid = copy_rd_req_valid;
   assign copy_rd_if.req_addr = copy_rd_req_addr;
   assign copy_rd_if.req_beats = copy_rd_req_beats;
+  assign copy_rd_if.req_ctx = copy_rd_req_ctx;
+  assign copy_rd_if.req_cancel = copy_rd_req_cancel;
   assign copy_rd_req_ready = copy_rd_if.req_ready;
   assign copy_rd_rsp_valid = copy_rd_if.rsp_valid;
   assign copy_rd_if.rsp_ready = copy_rd_rsp_ready;
   assign copy_rd_rsp_data = copy_rd_if.rsp_data;
   assign copy_rd_rsp_last = copy_rd_if.rsp_last;
   assign copy_rd_rsp_error = copy_rd_if.rsp_error;
+  assign copy_rd_rsp_drop = copy_rd_if.rsp_drop;
 
   // Connect translations
   assign xlat_req_valid = xlat_if.req_valid;

@@ -30,12 +30,15 @@ module sk_syn_qo_store
     output logic q_rd_req_valid,
     output logic [ADDR_W-1:0] q_rd_req_addr,
     output logic [BEATS_W-1:0] q_rd_req_beats,
+    output logic [CTX_W-1:0] q_rd_req_ctx,
+    output logic [CONTEXTS-1:0] q_rd_req_cancel,
     input logic q_rd_req_ready,
     input logic q_rd_rsp_valid,
     output logic q_rd_rsp_ready,
     input logic [DATA_W-1:0] q_rd_rsp_data,
     input logic q_rd_rsp_last,
     input logic q_rd_rsp_error,
+    input logic q_rd_rsp_drop,
 
     // Q port
     input logic q_rd_enable,
@@ -135,12 +138,15 @@ module sk_syn_qo_store
   assign q_rd_req_valid = q_rd_if.req_valid;
   assign q_rd_req_addr = q_rd_if.req_addr;
   assign q_rd_req_beats = q_rd_if.req_beats;
+  assign q_rd_req_ctx = q_rd_if.req_ctx;
+  assign q_rd_req_cancel = q_rd_if.req_cancel;
   assign q_rd_if.req_ready = q_rd_req_ready;
   assign q_rd_if.rsp_valid = q_rd_rsp_valid;
   assign q_rd_rsp_ready = q_rd_if.rsp_ready;
   assign q_rd_if.rsp_data = q_rd_rsp_data;
   assign q_rd_if.rsp_last = q_rd_rsp_last;
   assign q_rd_if.rsp_error = q_rd_rsp_error;
+  assign q_rd_if.rsp_drop = q_rd_rsp_drop;
 
   // Connect Q port
   assign q_if.rd_enable = q_rd_enable;

@@ -36,12 +36,15 @@ module sk_syn_queue_mgr
     output logic desc_rd_req_valid,
     output logic [ADDR_W-1:0] desc_rd_req_addr,
     output logic [BEATS_W-1:0] desc_rd_req_beats,
+    output logic [CTX_W-1:0] desc_rd_req_ctx,
+    output logic [CONTEXTS-1:0] desc_rd_req_cancel,
     input logic desc_rd_req_ready,
     input logic desc_rd_rsp_valid,
     output logic desc_rd_rsp_ready,
     input logic [DATA_W-1:0] desc_rd_rsp_data,
     input logic desc_rd_rsp_last,
     input logic desc_rd_rsp_error,
+    input logic desc_rd_rsp_drop,
 
     // Dispatch
     output logic dispatch_valid,
@@ -171,12 +174,15 @@ module sk_syn_queue_mgr
   assign desc_rd_req_valid = desc_rd_if.req_valid;
   assign desc_rd_req_addr = desc_rd_if.req_addr;
   assign desc_rd_req_beats = desc_rd_if.req_beats;
+  assign desc_rd_req_ctx = desc_rd_if.req_ctx;
+  assign desc_rd_req_cancel = desc_rd_if.req_cancel;
   assign desc_rd_if.req_ready = desc_rd_req_ready;
   assign desc_rd_if.rsp_valid = desc_rd_rsp_valid;
   assign desc_rd_rsp_ready = desc_rd_if.rsp_ready;
   assign desc_rd_if.rsp_data = desc_rd_rsp_data;
   assign desc_rd_if.rsp_last = desc_rd_rsp_last;
   assign desc_rd_if.rsp_error = desc_rd_rsp_error;
+  assign desc_rd_if.rsp_drop = desc_rd_rsp_drop;
 
   // Connect dispatch
   assign dispatch_valid = dispatch_if.valid;

@@ -183,6 +183,7 @@ module sk_append_copy_tb
   assign new_bus.rsp_data = new_rsp_data;
   assign new_bus.rsp_last = new_rsp_last;
   assign new_bus.rsp_error = new_rsp_error;
+  assign new_bus.rsp_drop = 1'b0;
   assign new_rsp_ready = new_bus.rsp_ready;
 
   assign copy_req_valid = copy_bus.req_valid;
@@ -193,6 +194,7 @@ module sk_append_copy_tb
   assign copy_bus.rsp_data = copy_rsp_data;
   assign copy_bus.rsp_last = copy_rsp_last;
   assign copy_bus.rsp_error = copy_rsp_error;
+  assign copy_bus.rsp_drop = 1'b0;
   assign copy_rsp_ready = copy_bus.rsp_ready;
 
   // Translation

@@ -166,6 +166,7 @@ module sk_ctrl_tb
   assign desc_rd.rsp_data = desc_rsp_data;
   assign desc_rd.rsp_last = desc_rsp_last;
   assign desc_rd.rsp_error = desc_rsp_error;
+  assign desc_rd.rsp_drop = 1'b0;
 
   // Attention dispatch
   assign dispatch_valid = dispatch.valid;

@@ -55,11 +55,14 @@ module sk_kv_fetch_tb
     output logic                         q_req_ready,
     input  logic [           ADDR_W-1:0] q_req_addr,
     input  logic [          BEATS_W-1:0] q_req_beats,
+    input  logic [            CTX_W-1:0] q_req_ctx,
+    input  logic [         CONTEXTS-1:0] q_req_cancel,
     output logic                         q_rsp_valid,
     input  logic                         q_rsp_ready,
     output logic [           DATA_W-1:0] q_rsp_data,
     output logic                         q_rsp_last,
     output logic                         q_rsp_error,
+    output logic                         q_rsp_drop,
     input  logic                         copy_req_valid,
     output logic                         copy_req_ready,
     input  logic [           ADDR_W-1:0] copy_req_addr,
@@ -168,6 +171,8 @@ module sk_kv_fetch_tb
   assign desc_req_ready = desc_rd.req_ready;
   assign desc_rd.req_addr = desc_req_addr;
   assign desc_rd.req_beats = desc_req_beats;
+  assign desc_rd.req_ctx = '0;
+  assign desc_rd.req_cancel = '0;
   assign desc_rsp_valid = desc_rd.rsp_valid;
   assign desc_rd.rsp_ready = desc_rsp_ready;
   assign desc_rsp_data = desc_rd.rsp_data;
@@ -176,6 +181,8 @@ module sk_kv_fetch_tb
   assign line_rd.req_valid = 1'b0;
   assign line_rd.req_addr = '0;
   assign line_rd.req_beats = '0;
+  assign line_rd.req_ctx = '0;
+  assign line_rd.req_cancel = '0;
   assign line_rd.rsp_ready = 1'b1;
 
   // Query reads share the control arbiter with the descriptor reads
@@ -183,15 +190,20 @@ module sk_kv_fetch_tb
   assign q_req_ready = q_rd.req_ready;
   assign q_rd.req_addr = q_req_addr;
   assign q_rd.req_beats = q_req_beats;
+  assign q_rd.req_ctx = q_req_ctx;
+  assign q_rd.req_cancel = q_req_cancel;
   assign q_rsp_valid = q_rd.rsp_valid;
   assign q_rd.rsp_ready = q_rsp_ready;
   assign q_rsp_data = q_rd.rsp_data;
   assign q_rsp_last = q_rd.rsp_last;
   assign q_rsp_error = q_rd.rsp_error;
+  assign q_rsp_drop = q_rd.rsp_drop;
 
   assign new_rd.req_valid = 1'b0;
   assign new_rd.req_addr = '0;
   assign new_rd.req_beats = '0;
+  assign new_rd.req_ctx = '0;
+  assign new_rd.req_cancel = '0;
   assign new_rd.rsp_ready = 1'b1;
 
   // Copy reads
@@ -199,6 +211,8 @@ module sk_kv_fetch_tb
   assign copy_req_ready = copy_rd.req_ready;
   assign copy_rd.req_addr = copy_req_addr;
   assign copy_rd.req_beats = copy_req_beats;
+  assign copy_rd.req_ctx = '0;
+  assign copy_rd.req_cancel = '0;
   assign copy_rsp_valid = copy_rd.rsp_valid;
   assign copy_rd.rsp_ready = copy_rsp_ready;
   assign copy_rsp_data = copy_rd.rsp_data;

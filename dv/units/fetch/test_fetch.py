@@ -319,7 +319,7 @@ class Bench:
                      "r1_arready", "r1_rvalid", "r1_rid", "r1_rdata", "r1_rresp", "r1_rlast",
                      "desc_req_valid", "desc_req_addr", "desc_req_beats", "desc_rsp_ready",
                      "copy_req_valid", "copy_req_addr", "copy_req_beats", "copy_rsp_ready",
-                     "q_req_valid", "q_req_addr", "q_req_beats", "q_rsp_ready",
+                     "q_req_valid", "q_req_addr", "q_req_beats", "q_req_ctx", "q_req_cancel", "q_rsp_ready",
                      "xlat_req_ready", "xlat_rsp_valid", "xlat_rsp_entry", "xlat_rsp_epoch",
                      "xlat_rsp_invalid", "xlat_rsp_bus_error", "xlat_epoch", "beat_k_ready",
                      "beat_v_ready"]:
@@ -566,6 +566,80 @@ async def query_and_descriptor_reads(dut):
         assert received[name] == expected, f"{name} reads: {len(received[name])} of {len(expected)} beats, or out of order"
     compare(bench.sink_k.beats, job.expected(0), "K")
     dut._log.info("control reads: %d descriptor beats, %d query beats", len(received["desc"]), len(received["q"]))
+
+
+@cocotb.test()
+async def cancelled_query_reads(dut):
+    """Query reads of a cancelled context that are still waiting for buffer space are dropped
+    after the context's earlier reads, and the other context's reads then run."""
+    bench = Bench(dut, seed=41)
+    await bench.start()
+    first = [(1, 0x30_0000, 64), (1, 0x31_0000, 64), (1, 0x32_0000, 16), (1, 0x33_0000, 16),
+             (1, 0x34_0000, 16)]
+    second = [(0, 0x38_0000, 8), (0, 0x39_0000, 64), (0, 0x3A_0000, 64)]
+    queue = list(first)
+    events = []
+    cancelled = None
+    ready = 0
+
+    def collect():
+        if int(dut.q_rsp_drop.value):
+            events.append(("drop",))
+        if ready and int(dut.q_rsp_valid.value):
+            events.append(("beat", int(dut.q_rsp_data.value), int(dut.q_rsp_last.value)))
+
+    def offer():
+        dut.q_req_valid.value = 0
+        if queue:
+            ctx, address, beats = queue[0]
+            dut.q_req_valid.value = 1
+            dut.q_req_ctx.value = ctx
+            dut.q_req_addr.value = address
+            dut.q_req_beats.value = beats
+            if int(dut.q_req_ready.value):
+                queue.pop(0)
+
+    # Fill the buffer with two unread bursts, so the later reads wait for space
+    dut.q_rsp_ready.value = 0
+    for _ in range(2000):
+        await bench.step()
+        collect()
+        offer()
+        issued = [b for b in bench.port0.log if b["id"] == 14]
+        if len(issued) == 2 and len(queue) == 1 and not bench.port0.bursts:
+            break
+    assert len(queue) == 1, "query reads not queued behind the full buffer"
+    dut._log.info("cycle %d: %d reads issued, %d waiting, cancelling context 1", bench.cycle,
+                  len(issued), len(first) - len(issued))
+
+    # Cancel context 1, then read for context 0 and drain
+    dut.q_req_cancel.value = 0b10
+    cancelled = bench.cycle
+    for cycle in range(6000):
+        await bench.step()
+        if cycle == 20:
+            ready = 1
+            dut.q_rsp_ready.value = 1
+            queue += second
+        collect()
+        offer()
+        finished = sum(1 for event in events if event[0] == "drop" or event[2])
+        if finished == len(first) + len(second):
+            break
+
+    # Check the issued bursts and the order of data and drops
+    late = [b for b in bench.port0.log if b["id"] == 14 and b["issued"] > cancelled
+            and b["addr"] >> 16 < 0x38]
+    assert not late, f"cancelled reads issued: {[hex(b['addr']) for b in late]}"
+    expected = []
+    for request in first[:2] + [None] * 3 + second:
+        if request is None:
+            expected.append(("drop",))
+        else:
+            _, address, beats = request
+            expected += [("beat", beat_pattern(address + 64 * i), int(i == beats - 1)) for i in range(beats)]
+    assert events == expected, f"query responses: {len(events)} events, {len(expected)} expected"
+    dut._log.info("%d reads dropped, %d beats returned", events.count(("drop",)), len(events) - 3)
 
 
 @cocotb.test()

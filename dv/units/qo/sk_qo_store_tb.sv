@@ -30,11 +30,14 @@ module sk_qo_store_tb
     input  logic                    req_ready,
     output logic [      ADDR_W-1:0] req_addr,
     output logic [     BEATS_W-1:0] req_beats,
+    output logic [       CTX_W-1:0] req_ctx,
+    output logic [    CONTEXTS-1:0] req_cancel,
     input  logic                    rsp_valid,
     output logic                    rsp_ready,
     input  logic [      DATA_W-1:0] rsp_data,
     input  logic                    rsp_last,
     input  logic                    rsp_error,
+    input  logic                    rsp_drop,
     input  logic                    q_rd_enable,
     input  logic [       CTX_W-1:0] q_rd_ctx,
     input  logic [       ROW_W-1:0] q_rd_row,
@@ -121,11 +124,14 @@ module sk_qo_store_tb
   assign req_valid = q_rd_bus.req_valid;
   assign req_addr = q_rd_bus.req_addr;
   assign req_beats = q_rd_bus.req_beats;
+  assign req_ctx = q_rd_bus.req_ctx;
+  assign req_cancel = q_rd_bus.req_cancel;
   assign q_rd_bus.req_ready = req_ready;
   assign q_rd_bus.rsp_valid = rsp_valid;
   assign q_rd_bus.rsp_data = rsp_data;
   assign q_rd_bus.rsp_last = rsp_last;
   assign q_rd_bus.rsp_error = rsp_error;
+  assign q_rd_bus.rsp_drop = rsp_drop;
   assign rsp_ready = q_rd_bus.rsp_ready;
 
   // Query read port

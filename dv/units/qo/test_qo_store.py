@@ -78,6 +78,7 @@ class Bench:
             "rsp_data",
             "rsp_last",
             "rsp_error",
+            "rsp_drop",
             "q_rd_enable",
             "q_rd_ctx",
             "q_rd_row",
@@ -414,6 +415,57 @@ async def tracked_reads_bound(dut):
     await bench.release(0)
     await bench.wait_for(lambda: int(dut.free.value) & 1, "context 0 free")
     log(f"{len(bench.requests)} reads, at most {TRACK_DEPTH} outstanding")
+
+
+class DropBench(HeldBench):
+    """Bench that can answer the newest query reads with drops, as the read channel does for a
+    cancelled context's reads that have no address yet."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.drops = 0
+
+    def serve(self):
+        waiting = len(self.responses)
+        super().serve()
+        self.dut.rsp_drop.value = 0
+        if self.drops and not self.hold_responses and waiting == 0:
+            self.dut.rsp_drop.value = 1
+            self.drops -= 1
+
+
+@cocotb.test()
+async def dropped_query_reads(dut):
+    """A killed load cancels its context, and reads that are dropped instead of issued end
+    the load as their responses would, so the context is freed."""
+    random.seed(int(os.environ.get("SK_SEED", "5")) + 4)
+    bench = DropBench(dut)
+    await bench.start()
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    await bench.tick(2)
+
+    # Hold the responses of a long load, then kill it
+    q_addr = 0x40_0000 + 0x1000 - 64
+    bench.hold_responses = True
+    await bench.dispatch(0, 6, 64, max_head_dim, q_addr)
+    await bench.wait_for(lambda: len(bench.requests) >= 3, "three reads taken")
+    dut.kill.value = 1
+    await bench.wait_for(lambda: int(dut.req_cancel.value) & 1, "context 0 cancelled", limit=8)
+    taken = len(bench.requests)
+    await bench.tick(50)
+    assert len(bench.requests) <= taken + 1, f"{len(bench.requests) - taken} reads taken after the cancel"
+
+    # Return the first two reads and drop the rest in order
+    kept = sum(beats for _, beats in bench.requests[:2])
+    bench.responses = deque(list(bench.responses)[:kept])
+    bench.drops = len(bench.requests) - 2
+    log(f"{len(bench.requests)} reads taken, {bench.drops} dropped after the kill")
+    bench.hold_responses = False
+    await bench.wait_for(lambda: not bench.responses and not bench.drops, "responses and drops")
+    await bench.release(0)
+    dut.kill.value = 0
+    await bench.wait_for(lambda: int(dut.free.value) & 1, "context 0 free after its drops")
+    assert not bench.events, f"events {bench.events}"
 
 
 @cocotb.test()

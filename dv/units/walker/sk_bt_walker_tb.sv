@@ -118,6 +118,7 @@ module sk_bt_walker_tb
   assign line_rd.rsp_data = line_rsp_data;
   assign line_rd.rsp_last = line_rsp_last;
   assign line_rd.rsp_error = line_rsp_error;
+  assign line_rd.rsp_drop = 1'b0;
 
   // Counters
   assign stat_btc_hit = stat.btc_hit;
