@@ -34,26 +34,35 @@ Samarkand-PAE is a paged-attention engine for large-language-model inference, wr
 
 Release 1.0 is the RTL of f9fb424. The release checks below ran on f9fb424, except four that ran on other commits, each named in its row: the synthesis of the default `sk_top` (727dd84, whose RTL differs only in bound checkers that synthesis does not read), the layout of `sk_regs` (bdd85a0, which adds its floorplan setting), the gate-level simulation (f0babe7, which adds `make gls`) and `make formal` (in the local `.ci/run` on a4399e1, with the proofs and RTL of f9fb424). The commits after f9fb424 add top-level cases (`test_append_cases.py`, `test_feature_cases.py`, `test_order_cases.py`), `make gls`, `make pnr`, the layout setting and documents, and change no RTL. The added cases passed on the RTL of f9fb424 when they were written, and again in `make test` of the local `.ci/run` on a4399e1. Every feature of the specification is built. The release is signed off in layout for `sk_regs` alone: `sk_top` has been synthesized and timed but not placed and routed, and the per-row error target is missed (see Known issues).
 
+### Since release 1.0
+
+The commits after release 1.0 add top-level cases that drive operations into each other at the ports (`doc/verification.rst`, Cases where operations meet) and a hostile profile of the random mix. They found two design faults, both fixed in RTL with a unit or top-level case and a mutant row that puts the fault back:
+
+- A job whose Q or new-row read came back with an error still issued the control reads it had already handed to the read channel, up to three bursts and 480 cycles later. The channel now drops a cancelled context's requests that have not reached AR (`test_bus_errors.py`, `query_and_new_row_errors`, mutant row 127).
+- A job whose output or LSE write came back with an error still wrote the rest of its output. Finalize now stops offering the job's bursts once one of its own writes fails (`test_bus_errors.py`, `output_and_lse_write_errors`, mutant row 128).
+
+Two checkers stopped runs at the limits of the fields and were fixed: the page decoder checker formed the end of the last logical block (2^32) in 32 bits, and two finalize checkers compared wrapping 16-bit counts. Release 1.1, with every release check on one commit that holds these fixes, has not been made (see Known issues).
+
 ## Features
 
 Each case below runs in `make test` on the default build, and `make test-small` runs the top-level cases on the smallest build, except where the row says otherwise. Every case that runs jobs compares each of them with the reference model and checks that it completes exactly once. The random mix (`test_mix.py`) exercises every feature together.
 
 | Feature | Top-level cases (`dv/tests`) |
 |---|---|
-| Four descriptor rings with doorbells, weighted round-robin dispatch, a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`), `test_order_cases.py` (`doorbell_steps_over_valid_descriptors`, `doorbell_steps_over_bad_descriptors`, `completion_ring_slow_head`), `test_registers.py` (`interrupts_and_errors`) |
-| Pause, drain and abort per ring, and the global CTRL.ENABLE | `test_queue_control.py` (`pause_ring`, `drain_ring`, `pause_and_drain_with_bursts_in_flight`, `abort_with_bursts_in_flight`, `abort_with_held_append`, `disable_lets_dispatched_jobs_finish`) |
-| An aborted job leaves every other job bit-identical | `test_queue_control.py` (`abort_with_bursts_in_flight`) |
-| Eight configuration slots with shadow registers, commit and the generation check at dispatch | `test_registers.py` (`commit_and_generation`), `test_queues.py` (`stale_slot_generation`) |
+| Four descriptor rings with doorbells, weighted round-robin dispatch, a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`), `test_order_cases.py` (`doorbell_steps_over_valid_descriptors`, `doorbell_steps_over_bad_descriptors`, `completion_ring_slow_head`), `test_registers.py` (`interrupts_and_errors`), `test_ring_control.py` (`weights_rewritten_while_busy`), `test_shape_limits.py` (`smallest_rings`, `largest_rings`, and `largest_rings_wrap` in `make regress`) |
+| Pause, drain and abort per ring, and the global CTRL.ENABLE | `test_queue_control.py` (`pause_ring`, `drain_ring`, `pause_and_drain_with_bursts_in_flight`, `abort_with_bursts_in_flight`, `abort_with_held_append`, `disable_lets_dispatched_jobs_finish`), `test_ring_control.py` (17 cases, at every step of the head job, on two rings at once and with commands), `test_config_race.py` (`enable_toggles`) |
+| An aborted job leaves every other job bit-identical | `test_queue_control.py` (`abort_with_bursts_in_flight`), `test_ring_control.py` (every case) |
+| Eight configuration slots with shadow registers, commit and the generation check at dispatch | `test_registers.py` (`commit_and_generation`), `test_queues.py` (`stale_slot_generation`), `test_config_race.py` (nine cases racing commits against dispatch, and the generation wrap in `make regress`), hostile mix seeds 101 and 102 (`test_mix.py`, `test_mix_hostile`) |
 | APB4 register bank: access rules, reset values, error registers, status bits and counters | `test_registers.py` (`reset_values_and_access`, `unmapped_and_unaligned`, `counters_after_run`, `status_bits`) |
-| Failure statuses: bad descriptor, stale slot, bus error, invalid translation, decode error, format mismatch, aborted | `test_queues.py` (`bad_descriptors`), `test_queue_control.py` (`failures_with_new_rows`), `test_formats.py` (`compressed_truncated`, `format_mismatch`), `test_stall_cases.py` (`failed_translation_then_empty_job`), `test_append_cases.py` (`table_line_error_for_append`) |
-| Block-table cache (4-way, 256 entries by default, four walks in flight), invalidate by sequence and invalidate all with the fence | `test_feature_cases.py` (`block_table_cache_ways_and_entries`), `test_block_table_cache.py` (`four_walks_in_flight`, `rewalk_of_invalid_entry`, `fill_cut_by_invalidation`), `test_invalidation.py` (seven cases), `test_append_cases.py` (`flip_during_row_writes`), `test_migration.py` (`migrate_under_running_jobs`) |
+| Failure statuses: bad descriptor, stale slot, bus error, invalid translation, decode error, format mismatch, aborted | `test_queues.py` (`bad_descriptors`), `test_queue_control.py` (`failures_with_new_rows`), `test_formats.py` (`compressed_truncated`, `format_mismatch`), `test_stall_cases.py` (`failed_translation_then_empty_job`), `test_append_cases.py` (`table_line_error_for_append`), `test_bus_errors.py` (eight cases, an error on the first, a middle and the last beat of every client), `test_codec_limits.py` (`compress_length_boundary`) |
+| Block-table cache (4-way, 256 entries by default, four walks in flight), invalidate by sequence and invalidate all with the fence | `test_feature_cases.py` (`block_table_cache_ways_and_entries`), `test_block_table_cache.py` (`four_walks_in_flight`, `rewalk_of_invalid_entry`, `fill_cut_by_invalidation`), `test_invalidation.py` (seven cases), `test_append_cases.py` (`flip_during_row_writes`), `test_migration.py` (`migrate_under_running_jobs`), `test_fence_load.py` (14 cases), `test_shape_limits.py` (`fields_at_their_maxima`) |
 | Two resident job contexts | `test_feature_cases.py` (`two_resident_contexts`) |
-| Two AXI4 read ports with up to eight 64-beat KV bursts per port, reorder buffers, look-ahead across pages and jobs | `test_feature_cases.py` (`outstanding_kv_bursts`, default build), `test_memory.py` (`interleaved_read_data`, `heavy_backpressure`), `test_targets.py` (`utilization_target`) |
-| BF16, FP8 E4M3 and losslessly compressed BF16 pages (32 Rice-coded lanes), 32 elements per cycle per port | `test_decode.py`, `test_formats.py` (`fp8_decode_and_prefill`, `fp8_appends`, `compressed_decode`), `test_feature_cases.py` (`page_decode_rate`, default build) |
-| Decode and chunked prefill with causal, sliding-window and range masks, fully masked rows, empty and partial ranges | `test_decode.py` (`decode_groups_dims_pages`, `decode_long_context`, `chunked_prefill`), `test_ranges.py` (four cases), `test_attention_smoke.py` (`decode_and_masked_rows`) |
+| Two AXI4 read ports with up to eight 64-beat KV bursts per port, reorder buffers, look-ahead across pages and jobs | `test_feature_cases.py` (`outstanding_kv_bursts`, default build), `test_memory.py` (`interleaved_read_data`, `heavy_backpressure`), `test_targets.py` (`utilization_target`), `test_bus_errors.py` (`read_latency_extremes`, `channel_holds`, `interleaved_beats_every_id`) |
+| BF16, FP8 E4M3 and losslessly compressed BF16 pages (32 Rice-coded lanes), 32 elements per cycle per port | `test_decode.py`, `test_formats.py` (`fp8_decode_and_prefill`, `fp8_appends`, `compressed_decode`), `test_feature_cases.py` (`page_decode_rate`, default build), `test_codec_limits.py` (`escape_on_every_element`, `rice_parameter_limits`, `compress_special_values`, `decode_with_interleaved_reads`, `fp8_limits`) |
+| Decode and chunked prefill with causal, sliding-window and range masks, fully masked rows, empty and partial ranges | `test_decode.py` (`decode_groups_dims_pages`, `decode_long_context`, `chunked_prefill`), `test_ranges.py` (four cases), `test_attention_smoke.py` (`decode_and_masked_rows`), `test_shape_limits.py` (`sixty_four_rows_across_pages`, `odd_groups_and_row_counts`, `range_edges_within_a_page`, `long_context`, `positions_near_the_top_of_the_field`, `last_block_of_the_field`, `addresses_at_the_top`, `frame_shift_at_its_maximum`), `test_codec_limits.py` (`score_overflow`, `single_unmasked_token`, `special_operands`, `masked_row_lse`) |
 | Append of up to 16 new K/V rows per job, seen by the job and by every later job on the sequence | `test_append.py` (four cases), `test_ordering.py` (`copy_after_slow_append`, `hazard_with_held_append_data`), `test_append_cases.py` (three cases) |
 | Page copy and compress (with raw fallback) for copy-on-write and live migration | `test_copy.py` (three cases), `test_formats.py` (`compress_command`), `test_invalidation.py` (`copy_on_write_prefix`), `test_migration.py` (`migration_target`, `tail_page_migration`, `copy_after_appending_job`) |
-| Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | `test_targets.py` (`accuracy_against_fp64`), `test_memory.py` (`write_stalls_on_every_client`, `copy_aw_stall`) |
+| Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | `test_targets.py` (`accuracy_against_fp64`), `test_memory.py` (`write_stalls_on_every_client`, `copy_aw_stall`), `test_bus_errors.py` (`output_and_lse_write_errors`, `record_write_errors`) |
 | Completion records with the cycles field, also for records that wait behind other writes | `test_mix_cases.py` (`record_cycles_behind_other_writes`, default build), `test_mix.py` |
 | Reset in mid-traffic, reset released on a clock edge and access in the first cycle after reset | `test_memory.py` (`reset_in_mid_traffic`, `reset_release_on_clock_edge`, `doorbell_in_first_cycle_after_reset`), `test_registers.py` (`access_in_first_cycle_after_reset`) |
 | Build parameters LANES (64 to 512), MAX_HEAD_DIM, MAX_BURSTS and BTC_ENTRIES with bit-identical results | `test_sweep.py` (`make sweep` only) |
