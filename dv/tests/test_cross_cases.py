@@ -1,0 +1,629 @@
+"""Queue control, decode and bus errors in combination"""
+
+import dataclasses
+
+import cocotb
+import numpy as np
+import pytest
+from helpers_ext import FenceCheck, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
+from sk_model import codec
+from sk_model.engine import Access
+
+from sk_tb.bench import COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, RECORD_WRITE_ID, model_slot
+from sk_tb.host import (
+    IRQ_COMPLETION,
+    IRQ_DRAINED_SHIFT,
+    IRQ_ERROR,
+    LINE_BYTES,
+    RECORD_BYTES,
+    REG_COUNTER_CLEAR,
+    REG_CRING_TAIL,
+    REG_ERR_INFO,
+    REG_ERR_TAG,
+    REG_IRQ_ENABLE,
+    REG_IRQ_STATUS,
+    REG_JOBS_DONE,
+    REG_JOBS_FAILED,
+    RING_CTRL_ABORT,
+    RING_CTRL_DRAIN,
+    RING_CTRL_PAUSE,
+    RING_HEAD,
+    RING_STATUS_ABORTING,
+    RING_STATUS_EMPTY,
+    RING_STATUS_PAUSED,
+    SLOT_COMMIT,
+    CompressDescriptor,
+    CopyDescriptor,
+    InvalidateDescriptor,
+    SlotConfig,
+    Status,
+    ring_register,
+    slot_register,
+)
+from sk_tb.runner import run_cocotb, sim_cases
+
+RACE_RING = 2
+RACE_SLOT = 1
+RACE_TOKENS = 120
+MARGIN = 4
+QUIET_CYCLES = 2000
+SLOW_KV = 400
+DECODE_TOKENS = 256
+BROKEN_BLOCK = 2
+
+
+def say(text):
+    print(text, flush=True)
+
+
+async def register(bench, address):
+    return await bench.env.apb.read(address)
+
+
+async def ring_head(bench, queue):
+    return await register(bench, ring_register(queue, RING_HEAD)) & 0xFFFF
+
+
+async def settle(bench, cycles=QUIET_CYCLES):
+    """Let late or duplicate records arrive, then take them."""
+    await bench.env.cycles(cycles)
+    await bench.collect()
+
+
+def frame_range(bench, frame):
+    """Start and length of one frame."""
+    start, end = frame_span(bench, frame)
+    return start, end - start
+
+
+def open_kv_reads(bench, frame):
+    return [txn for txn in bench.reads_of(*frame_range(bench, frame), ids=KV_READ_IDS) if txn.done_cycle is None]
+
+
+def require_status(problems, job, status):
+    if job.record is None:
+        problems.append(f"{job.label}: no record")
+    elif job.record.status != status:
+        problems.append(f"{job.label}: {job.record.status_name}, expected {status.name}")
+
+
+def require_one_of(problems, job, statuses):
+    if job.record is None:
+        problems.append(f"{job.label}: no record")
+    elif job.record.status not in statuses:
+        problems.append(f"{job.label}: {job.record.status_name}, expected one of {[status.name for status in statuses]}")
+
+
+# Slot commits against ring control
+
+
+class SlotHistory:
+    """The configurations one slot held, by generation, and the cycles of its commits."""
+
+    def __init__(self, bench, slot, rng):
+        self.bench = bench
+        self.slot = slot
+        self.rng = rng
+        self.configs = {}
+        self.commits = []
+        self.sequences = {}
+
+    def sequence(self, config):
+        key = (config.head_dim, config.page)
+        if key not in self.sequences:
+            seq = self.bench.host.new_sequence(300 + len(self.sequences), config)
+            self.bench.host.fill_random(seq, RACE_TOKENS, self.rng)
+            self.sequences[key] = seq
+        return self.sequences[key]
+
+    async def commit(self, config):
+        """Write the shadow copy and commit it, following the commit in the host and the model."""
+        host = self.bench.host
+        active = host.slots[self.slot]
+        await host.program_slot(self.slot, config, commit=False)
+        host.slots[self.slot] = active
+        await self.bench.env.apb.write(slot_register(self.slot, SLOT_COMMIT), 1)
+        generation = self.bench.engine.commit(self.slot, model_slot(config))
+        host.slots[self.slot] = config
+        host.generations[self.slot] = generation
+        self.configs[generation] = config
+        self.commits.append((self.bench.env.cycle, generation))
+        return generation
+
+    def descriptor(self, generation, qtok=1):
+        """An attention descriptor naming one generation, shaped for that generation's configuration."""
+        config = self.configs[generation]
+        seq = self.sequence(config)
+        host = self.bench.host
+        active = host.slots[self.slot]
+        host.slots[self.slot] = config
+        try:
+            start = int(self.rng.integers(0, seq.length // 2))
+            q_bits = self.bench.query(self.rng, self.slot, qtok)
+            return host.attention_job(seq, self.slot, q_bits, start, seq.length, seq.length - qtok, generation=generation)
+        finally:
+            host.slots[self.slot] = active
+
+    async def submit(self, generation, label, racing=True, qtok=1):
+        """Submit a job naming generation; the model runs it at that generation's configuration.
+
+        A racing job may also fail with stale slot. A job that is not racing is run
+        by the model against the slot as it stands, so call it only where dispatch
+        is known to come after the last commit.
+        """
+        job = await self.bench.submit(RACE_RING, self.descriptor(generation, qtok), label=label, model=False)
+        if not racing:
+            self.bench.run_model(job)
+            return job
+        slots = self.bench.engine.state.slots
+        saved = slots[self.slot]
+        slots[self.slot] = dataclasses.replace(model_slot(self.configs[generation]), generation=generation)
+        try:
+            self.bench.run_model(job)
+        finally:
+            slots[self.slot] = saved
+        self.bench.expect_status(job, Status.SUCCESS)
+        job.allowed = {Status.STALE_SLOT}
+        return job
+
+    def stale_problems(self, jobs):
+        """A job may fail with stale slot only when a commit fell between its doorbell and its record."""
+        problems = []
+        for job in jobs:
+            if job.record is None or job.record.status != Status.STALE_SLOT:
+                continue
+            issued = record_write(self.bench, job).issue_cycle
+            between = [generation for cycle, generation in self.commits if job.submitted - MARGIN <= cycle <= issued + MARGIN]
+            if not between:
+                problems.append(f"{job.label} failed with stale slot, but no commit fell between cycle {job.submitted} and its record at cycle {issued}")
+        return problems
+
+
+def race_configs(head_dim):
+    return [
+        SlotConfig(head_dim=head_dim, group=4, page=16),
+        SlotConfig(head_dim=head_dim, group=8, page=32, causal=True),
+        SlotConfig(head_dim=head_dim, group=2, page=16, window=24),
+    ]
+
+
+async def wait_drained(bench, queue, timeout_cycles=200_000):
+    """Poll IRQ_STATUS until DRAINED[queue] is set, and return CRING_TAIL read right after."""
+    bit = 1 << (IRQ_DRAINED_SHIFT + queue)
+    deadline = bench.env.cycle + timeout_cycles
+    while not await register(bench, REG_IRQ_STATUS) & bit:
+        assert bench.env.cycle < deadline, f"DRAINED[{queue}] not raised within {timeout_cycles} cycles"
+        await bench.env.cycles(32)
+    return await register(bench, REG_CRING_TAIL) & 0xFFFF
+
+
+@cocotb.test()
+async def commits_against_abort_drain_and_pause(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(901)
+    await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR)
+    await bench.host.setup_ring(RACE_RING, 6)
+    configs = race_configs(head_dim_for_build(128))
+    history = SlotHistory(bench, RACE_SLOT, rng)
+    for config in configs:
+        history.sequence(config)
+    problems = []
+    racing = []
+
+    # Commit while the ring is paused
+    first = await history.commit(configs[0])
+    history.configs[(first + 1) & 0xFFFF] = configs[1]
+    await bench.host.set_ring_control(RACE_RING, RING_CTRL_PAUSE)
+    held = []
+    for number in range(6):
+        descriptor = history.descriptor(first if number % 2 == 0 else first + 1, qtok=1 + number % 2)
+        held.append(await bench.submit(RACE_RING, descriptor, label=f"paused: job {number} naming generation {descriptor.generation}", model=False))
+    second = await history.commit(configs[1])
+    for job in held:
+        bench.run_model(job)
+    await bench.host.set_ring_control(RACE_RING, 0)
+    await bench.wait(jobs=held)
+    for job in held:
+        require_status(problems, job, Status.SUCCESS if job.descriptor.generation == second else Status.STALE_SLOT)
+    say(f"commit under PAUSE: {sum(job.record.status == Status.STALE_SLOT for job in held)} stale, {sum(job.record.status == Status.SUCCESS for job in held)} run by cycle {env.cycle}")
+
+    # Toggle PAUSE around commits while jobs dispatch
+    generation = second
+    for round_number in range(5):
+        await bench.host.set_ring_control(RACE_RING, RING_CTRL_PAUSE)
+        stale = [await history.submit(generation, f"toggle round {round_number}: held job {number}", racing=False) for number in range(2)]
+        await env.cycles(int(rng.integers(0, 40)))
+        generation = await history.commit(configs[(round_number + 2) % len(configs)])
+        for job in stale:
+            job.result = job.result.restated(Status.STALE_SLOT)
+        racing += [await history.submit(generation, f"toggle round {round_number}: job {number}", qtok=1 + number % 3) for number in range(3)]
+        await bench.host.set_ring_control(RACE_RING, 0)
+        await env.cycles(int(rng.integers(0, 60)))
+        await bench.collect()
+    await bench.host.set_ring_control(RACE_RING, 0)
+    await bench.wait()
+    say(f"PAUSE toggles: {sum(job.record.status == Status.STALE_SLOT for job in racing)} of {len(racing)} racing jobs stale by cycle {env.cycle}")
+
+    # Commit right after a drain request
+    before = [await history.submit(generation, f"drain: job {number} before the request", qtok=1 + number % 2) for number in range(4)]
+    racing += before
+    head_before = bench.host.cring_head
+    await bench.host.set_ring_control(RACE_RING, RING_CTRL_DRAIN)
+    old = generation
+    generation = await history.commit(configs[len(history.commits) % len(configs)])
+    after = [await history.submit(generation, f"drain: job {number} after the request", racing=False) for number in range(2)]
+    after.append(await history.submit(old, "drain: job after the request naming the old generation", racing=False))
+    tail = await wait_drained(bench, RACE_RING)
+    await bench.collect()
+    written = (tail - head_before) % bench.host.cring_size
+    for job in before:
+        if job.record is None or (job.record.slot_index - head_before) % bench.host.cring_size >= written:
+            problems.append(f"{job.label} had no record when DRAINED[{RACE_RING}] was raised")
+    await settle(bench)
+    problems += [f"{job.label} completed beyond the drain's recorded tail before PAUSE was cleared" for job in after if job.record is not None]
+    status = await bench.host.ring_status(RACE_RING)
+    if not status & RING_STATUS_PAUSED:
+        problems.append(f"ring {RACE_RING} STATUS 0x{status:x} after the drain")
+    await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + RACE_RING))
+    await bench.host.set_ring_control(RACE_RING, 0)
+    await bench.wait()
+    for job in after:
+        require_status(problems, job, Status.SUCCESS if job.descriptor.generation == generation else Status.STALE_SLOT)
+    say(f"drain: {sum(job.record.status == Status.STALE_SLOT for job in before)} of {len(before)} jobs before the request stale by cycle {env.cycle}")
+
+    # Pause, commit and abort with KV bursts in flight
+    seqs = list(history.sequences.values())
+    delays = [env.mem.add_delay(*frame_range(bench, entry.page), SLOW_KV, write=False) for seq in seqs for entry in seq.entries]
+    victims = [await history.submit(generation, f"abort: job {number}", qtok=2) for number in range(6)]
+    for job in victims:
+        job.allowed = {Status.ABORTED}
+    frames = [entry.page for seq in seqs for entry in seq.entries]
+    await poll_until(bench, lambda: any(open_kv_reads(bench, frame) for frame in frames), every=4, what="a KV burst of the abort jobs")
+    await bench.host.set_ring_control(RACE_RING, RING_CTRL_PAUSE)
+    head_at_pause = await ring_head(bench, RACE_RING)
+    old = generation
+    generation = await history.commit(configs[len(history.commits) % len(configs)])
+    await bench.host.set_ring_control(RACE_RING, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+    queued = [job for job in victims if (job.index - head_at_pause) % bench.host.ring_size[RACE_RING] < (bench.host.tails[RACE_RING] - head_at_pause) % bench.host.ring_size[RACE_RING]]
+    for job in queued:
+        job.result = job.result.restated(Status.ABORTED)
+    late = [await history.submit(generation, f"abort: job {number} after the request", racing=False) for number in range(2)]
+    late.append(await history.submit(old, "abort: job after the request naming the old generation", racing=False))
+    await service_until(bench, lambda: all(job.record is not None for job in victims), what="the records of the aborted ring")
+    for delay in delays:
+        env.mem.delays.remove(delay)
+    for job in victims:
+        require_one_of(problems, job, {Status.ABORTED} if job in queued else {Status.ABORTED, Status.SUCCESS})
+    problems += [f"{job.label} completed while its ring was paused" for job in late if job.record is not None]
+    await bench.host.set_ring_control(RACE_RING, 0)
+    await bench.wait()
+    for job in late:
+        require_status(problems, job, Status.SUCCESS if job.descriptor.generation == generation else Status.STALE_SLOT)
+    status = await bench.host.ring_status(RACE_RING)
+    if status & RING_STATUS_ABORTING or not status & RING_STATUS_EMPTY:
+        problems.append(f"ring {RACE_RING} STATUS 0x{status:x} after the abort")
+    say(f"abort: {len(queued)} of {len(victims)} jobs queued at the pause, {sum(job.record.status == Status.ABORTED for job in victims)} aborted by cycle {env.cycle}")
+
+    await settle(bench)
+    problems += history.stale_problems(racing)
+    final_check(bench, problems, "commits against abort, drain and pause")
+    await env.finish()
+
+
+# Decode errors against abort and invalidation
+
+
+def compress_block(bench, seq, block, short_v=0):
+    """Store one block as compressed planes, the V plane short by short_v lines."""
+    rows = slice(block * seq.page, (block + 1) * seq.page)
+    k_stream, v_stream = codec.encode_planes(np.stack([seq.k_bits[rows].ravel(), seq.v_bits[rows].ravel()]))
+    bench.host.set_compressed(seq, block, k_stream, v_stream)
+    entry = seq.entries[block]
+    entry.v_lines -= short_v
+    bench.host.write_entry(seq, block)
+    return entry
+
+
+async def decode_setup(dut, seed):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(seed)
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=4, page=64)
+    await bench.program_slot(0, config)
+    broken = bench.host.new_sequence(100, config)
+    bench.host.fill_random(broken, DECODE_TOKENS, rng)
+    compress_block(bench, broken, 1)
+    entry = compress_block(bench, broken, BROKEN_BLOCK, short_v=1)
+    other = bench.host.new_sequence(101, config)
+    bench.host.fill_random(other, DECODE_TOKENS, rng)
+    compress_block(bench, other, 1)
+    say(f"sequence {broken.sequence}: block {BROKEN_BLOCK} compressed, K {entry.k_lines} lines, V {entry.v_lines} lines, one short")
+    return env, bench, rng, broken, other
+
+
+async def broken_job(bench, rng, seq, queue, label):
+    job = await bench.submit(queue, bench.attention(seq, 0, rng, qtok=4, start=0, end=seq.length), label=label)
+    bench.expect_status(job, Status.DECODE_ERROR)
+    return job
+
+
+@cocotb.test()
+async def decode_error_against_abort_and_invalidation(dut):
+    env, bench, rng, broken, other = await decode_setup(dut, 902)
+    frame = broken.entries[BROKEN_BLOCK].page
+    problems = []
+
+    for case in ("abort", "invalidation", "invalidation and abort"):
+        abort = "abort" in case
+        invalidate = "invalidation" in case
+        ring = 3 if abort else 0
+        delay = env.mem.add_delay(*frame_range(bench, frame), SLOW_KV, write=False)
+
+        # Start the broken job beside the other context
+        bystander = await bench.submit(1, bench.attention(other, 0, rng, qtok=8, start=0, end=other.length), label=f"{case}: other context")
+        job = await broken_job(bench, rng, broken, ring, f"{case}: V plane of block {BROKEN_BLOCK} one line short")
+        behind = await bench.submit(ring, bench.attention(other, 0, rng, qtok=2, start=5, end=other.length), label=f"{case}: job behind it")
+        if abort:
+            job.allowed = {Status.ABORTED}
+            behind.allowed = {Status.ABORTED}
+
+        # Act while the compressed planes are partly read
+        await poll_until(bench, lambda: open_kv_reads(bench, frame), every=2, what=f"{case}: a read of the compressed block")
+        done = len([txn for txn in bench.reads_of(*frame_range(bench, frame), ids=KV_READ_IDS) if txn.done_cycle is not None and txn.issue_cycle >= job.submitted])
+        say(f"{case}: compressed block read under way at cycle {env.cycle}, {done} of its bursts done")
+        fence = None
+        if invalidate:
+            fence = await bench.submit(2, InvalidateDescriptor(tag=bench.host.take_tag(), sequence=broken.sequence), label=f"{case}: invalidate sequence {broken.sequence}")
+        if abort:
+            await bench.host.set_ring_control(ring, RING_CTRL_ABORT)
+        await bench.wait(jobs=[job, behind, bystander] + ([fence] if fence else []))
+        env.mem.delays.remove(delay)
+        await settle(bench)
+
+        # Check the records
+        require_one_of(problems, job, {Status.ABORTED, Status.DECODE_ERROR} if abort else {Status.DECODE_ERROR})
+        require_status(problems, bystander, Status.SUCCESS)
+        if fence is not None:
+            require_status(problems, fence, Status.SUCCESS)
+            problems += FenceCheck(bench, fence).problems
+        if abort:
+            status = await bench.host.ring_status(ring)
+            if status & RING_STATUS_ABORTING or not status & RING_STATUS_EMPTY:
+                problems.append(f"{case}: ring {ring} STATUS 0x{status:x} after the abort")
+        say(f"{case}: broken job {job.record.status_name.lower()}, job behind it {behind.record.status_name.lower()}, other context {bystander.record.status_name.lower()}")
+
+    # Run the broken job and the other context once more
+    again = await broken_job(bench, rng, broken, 3, "broken job again after the aborts")
+    more = await bench.submit(1, bench.attention(other, 0, rng, qtok=8, start=0, end=other.length), label="other context again")
+    await bench.wait(jobs=[again, more])
+    say(f"again: {again.record.status_name.lower()}, {more.record.status_name.lower()} by cycle {env.cycle}")
+    final_check(bench, problems, "decode error against abort and invalidation")
+    await env.finish()
+
+
+# Error reporting
+
+
+async def wait_records(bench, count, timeout_cycles=200_000):
+    """Poll CRING_TAIL without touching IRQ_STATUS until count records are past the host's head."""
+    deadline = bench.env.cycle + timeout_cycles
+    while (await register(bench, REG_CRING_TAIL) - bench.host.cring_head) % bench.host.cring_size < count:
+        assert bench.env.cycle < deadline, f"{count} records not written within {timeout_cycles} cycles"
+        await bench.env.cycles(16)
+
+    # Leave time for the interrupt and the counters, which follow the write response
+    await bench.env.cycles(64)
+
+
+async def error_state(bench):
+    names = (("IRQ_STATUS", REG_IRQ_STATUS), ("ERR_INFO", REG_ERR_INFO), ("ERR_TAG", REG_ERR_TAG), ("JOBS_DONE", REG_JOBS_DONE), ("JOBS_FAILED", REG_JOBS_FAILED))
+    state = {name: await register(bench, address) for name, address in names}
+    state["irq"] = int(bench.env.dut.irq.value)
+    return state
+
+
+async def take_records(bench):
+    """Read the new records without acknowledging IRQ_STATUS."""
+    await bench.host.collect()
+    bench.sync()
+
+
+def describe(state):
+    return ", ".join(f"{name} 0x{value:x}" if name in ("IRQ_STATUS", "ERR_INFO") else f"{name} {value}" for name, value in state.items())
+
+
+@cocotb.test()
+async def error_registers_for_decode_and_record_errors(dut):
+    env, bench, rng, broken, other = await decode_setup(dut, 903)
+    enable = IRQ_COMPLETION | IRQ_ERROR
+    await env.apb.write(REG_IRQ_ENABLE, enable)
+    await env.apb.write(REG_IRQ_STATUS, 0xFF)
+    await env.apb.write(REG_COUNTER_CLEAR, 1)
+    problems = []
+
+    def expect(state, what, **wanted):
+        for name, value in wanted.items():
+            if state[name] != value:
+                problems.append(f"{what}: {name} reads 0x{state[name]:x}, expected 0x{value:x} ({describe(state)})")
+
+    # A successful job leaves the error registers alone
+    job = await bench.submit(0, bench.attention(other, 0, rng, qtok=2, start=0, end=other.length), label="successful job")
+    await wait_records(bench, 1)
+    state = await error_state(bench)
+    say(f"after a success: {describe(state)}")
+    expect(state, "after a success", IRQ_STATUS=IRQ_COMPLETION, irq=1, ERR_INFO=0, ERR_TAG=0, JOBS_DONE=1, JOBS_FAILED=0)
+    await take_records(bench)
+    await env.apb.write(REG_IRQ_STATUS, IRQ_COMPLETION)
+
+    # A decode error sets ERROR, ERR_INFO and ERR_TAG
+    job = await broken_job(bench, rng, broken, 2, "decode error on ring 2")
+    await wait_records(bench, 1)
+    state = await error_state(bench)
+    say(f"after a decode error: {describe(state)}")
+    expect(state, "after a decode error", IRQ_STATUS=IRQ_COMPLETION | IRQ_ERROR, irq=1, ERR_INFO=int(Status.DECODE_ERROR) | (2 << 8), ERR_TAG=job.tag, JOBS_DONE=2, JOBS_FAILED=1)
+    await take_records(bench)
+
+    # Clear the bits one at a time, and mask ERROR
+    await env.apb.write(REG_IRQ_STATUS, IRQ_ERROR)
+    state = await error_state(bench)
+    expect(state, "after clearing ERROR", IRQ_STATUS=IRQ_COMPLETION, irq=1)
+    await env.apb.write(REG_IRQ_STATUS, IRQ_COMPLETION)
+    await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION)
+    state = await error_state(bench)
+    expect(state, "after clearing COMPLETION", IRQ_STATUS=0, irq=0)
+    job = await broken_job(bench, rng, broken, 3, "decode error on ring 3 with ERROR masked")
+    await wait_records(bench, 1)
+    await env.apb.write(REG_IRQ_STATUS, IRQ_COMPLETION)
+    state = await error_state(bench)
+    expect(state, "masked ERROR", IRQ_STATUS=IRQ_ERROR, irq=0, ERR_INFO=int(Status.DECODE_ERROR) | (3 << 8), ERR_TAG=job.tag, JOBS_DONE=3, JOBS_FAILED=2)
+    await env.apb.write(REG_IRQ_ENABLE, enable)
+    state = await error_state(bench)
+    expect(state, "ERROR unmasked", irq=1)
+    await env.apb.write(REG_IRQ_STATUS, IRQ_ERROR)
+    await take_records(bench)
+    say(f"interrupt bits and mask checked by cycle {env.cycle}")
+
+    # Two decode errors and a success: the last failing record decides
+    jobs = [await broken_job(bench, rng, broken, queue, f"decode error on ring {queue} of a pair") for queue in (1, 3)]
+    await wait_records(bench, 2)
+    jobs.append(await bench.submit(0, bench.attention(other, 0, rng, qtok=2, start=3, end=other.length), label="success after the pair"))
+    await wait_records(bench, 3)
+    state = await error_state(bench)
+    await take_records(bench)
+    last = max(jobs[:2], key=lambda job: (job.record.slot_index - jobs[0].record.slot_index) % bench.host.cring_size)
+    say(f"after two decode errors and a success: {describe(state)}, last failing record from ring {last.queue}")
+    expect(state, "after two decode errors and a success", ERR_INFO=int(Status.DECODE_ERROR) | (last.queue << 8), ERR_TAG=last.tag, JOBS_DONE=6, JOBS_FAILED=4)
+    await env.apb.write(REG_IRQ_STATUS, 0xFF)
+
+    # Record writes that fail, for a decode error and for a success
+    for what, make in (("decode error", lambda: broken_job(bench, rng, broken, 2, "decode error whose record write fails")), ("success", lambda: bench.submit(0, bench.attention(other, 0, rng, qtok=2, start=9, end=other.length), label="success whose record write fails"))):
+        address = bench.host.cring_base + RECORD_BYTES * bench.host.cring_head
+        error = env.mem.inject_error(address, RECORD_BYTES, read=False, ids={RECORD_WRITE_ID}, bursts=1)
+        before = await error_state(bench)
+        job = await make()
+        await wait_records(bench, 1)
+        await env.cycles(200)
+        state = await error_state(bench)
+        await take_records(bench)
+        env.mem.remove_error(error)
+        if not job.record.write_failed:
+            problems.append(f"{job.label}: its record write did not fail, so the case was not produced")
+        changed = {name: (before[name], state[name]) for name in state if before[name] != state[name]}
+        say(f"failed record write of a {what}: CRING_TAIL advanced, registers that changed {changed or 'none'}")
+        bench.log.info("failed record write of a %s: before %s, after %s", what, describe(before), describe(state))
+        await env.apb.write(REG_IRQ_STATUS, 0xFF)
+
+    # The engine goes on after the failed record writes
+    more = [await bench.submit(queue, bench.attention(other, 0, rng, qtok=1, start=queue, end=other.length), label=f"job on ring {queue} after the failed record writes") for queue in range(4)]
+    await bench.wait(jobs=more)
+    await settle(bench)
+    final_check(bench, problems, "error registers")
+    await env.finish()
+
+
+# Failed copy and compress
+
+
+def failed_copy(job, bench, frame):
+    """Restate a copy or compress as failing with bus error, its destination unspecified."""
+    job.result = job.result.restated(Status.BUS_ERROR)
+    half = 1 << (bench.host.pages.frame_shift - 1)
+    job.result.unspecified += [Access(bench.host.pages.plane_address(frame, plane), half, "write", False) for plane in (0, 1)]
+
+
+@cocotb.test()
+async def failed_copies_among_other_jobs(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(904)
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=4, page=16)
+    await bench.program_slot(0, config)
+    pages = bench.host.pages
+    lines = config.plane_bytes() // LINE_BYTES
+    source = bench.host.new_sequence(200, config)
+    bench.host.fill_random(source, 64, rng)
+    growing = bench.host.new_sequence(201, config)
+    bench.host.fill_random(growing, 40, rng)
+    stored = growing.length
+    problems = []
+
+    def copy(block, frame=None):
+        frame = pages.alloc() if frame is None else frame
+        return CopyDescriptor(tag=bench.host.take_tag(), src_page=source.entries[block].page, dst_page=frame, k_lines=lines, v_lines=lines), frame
+
+    def compress(block):
+        frame = pages.alloc()
+        return CompressDescriptor(tag=bench.host.take_tag(), slot=0, generation=bench.host.generations[0], src_page=source.entries[block].page, dst_page=frame), frame
+
+    # Copy read error between an appending step and a compress
+    step = await bench.submit(0, bench.appending(growing, 0, rng, 3), label="appending step ahead of the copy")
+    descriptor, frame = copy(1)
+    error = env.mem.inject_error(pages.plane_address(source.entries[1].page, 1), LINE_BYTES, write=False, port="r1", ids={COPY_READ_ID}, bursts=1)
+    broken = await bench.submit(0, descriptor, label="copy with a read error")
+    failed_copy(broken, bench, frame)
+    descriptor, _ = compress(2)
+    behind = await bench.submit(0, descriptor, label="compress behind the failing copy")
+    decode = await bench.submit(1, bench.attention(growing, 0, rng, qtok=4, start=0, end=stored), label="decode beside the failing copy")
+    await bench.wait(jobs=[step, broken, behind, decode])
+    env.mem.remove_error(error)
+    if not error.hits:
+        problems.append("the copy read error was never taken")
+    for job, status in ((step, Status.SUCCESS), (broken, Status.BUS_ERROR), (behind, Status.SUCCESS), (decode, Status.SUCCESS)):
+        require_status(problems, job, status)
+    say(f"copy read error: {broken.record.status_name.lower()}, compress behind it {behind.record.status_name.lower()} by cycle {env.cycle}")
+
+    # Copy write error with its ring aborted and the write responses held
+    descriptor, frame = copy(3)
+    start, end = frame_span(bench, frame)
+    error = env.mem.inject_error(start, end - start, read=False, ids={COPY_WRITE_ID}, bursts=1)
+    env.mem.hold_writes({COPY_WRITE_ID}, data=False, responses=True)
+    held = await bench.submit(3, descriptor, label="copy with a write error, ring aborted")
+    failed_copy(held, bench, frame)
+    queued = [await bench.submit(3, bench.attention(growing, 0, rng, qtok=2, start=number, end=growing.length), label=f"job {number} behind the held copy") for number in range(3)]
+    for job in queued:
+        job.allowed = {Status.ABORTED}
+    await service_until(bench, lambda: bench.writes_of(start, end - start, ids={COPY_WRITE_ID}), what="a copy write")
+    await bench.host.set_ring_control(3, RING_CTRL_ABORT)
+    aborted_at = env.cycle
+    await env.cycles(600)
+    await bench.collect()
+    if held.record is not None:
+        problems.append(f"{held.label} completed with its copy write responses held")
+    env.mem.release_writes()
+    await bench.wait(jobs=[held] + queued)
+    env.mem.remove_error(error)
+    require_status(problems, held, Status.BUS_ERROR)
+    writes = bench.writes_of(start, end - start, ids={COPY_WRITE_ID})
+    last = max(txn.done_cycle or 0 for txn in writes)
+    issued = record_write(bench, held).issue_cycle
+    if issued <= last:
+        problems.append(f"{held.label}: record issued at cycle {issued}, before the last copy write response at cycle {last}")
+    status = await bench.host.ring_status(3)
+    if status & RING_STATUS_ABORTING or not status & RING_STATUS_EMPTY:
+        problems.append(f"ring 3 STATUS 0x{status:x} after the abort")
+    say(f"copy write error under an abort at cycle {aborted_at}: {held.record.status_name.lower()}, jobs behind it {[job.record.status_name.lower() for job in queued]}")
+
+    # Compress read error, then new copies and compresses on every ring
+    descriptor, frame = compress(0)
+    error = env.mem.inject_error(pages.plane_address(source.entries[0].page, 0), LINE_BYTES, write=False, port="r1", ids={COPY_READ_ID}, bursts=1)
+    failing = await bench.submit(2, descriptor, label="compress with a read error")
+    failed_copy(failing, bench, frame)
+    await bench.wait(jobs=[failing])
+    env.mem.remove_error(error)
+    require_status(problems, failing, Status.BUS_ERROR)
+    fresh = []
+    for queue in range(4):
+        descriptor, _ = copy(queue) if queue % 2 == 0 else compress(queue)
+        fresh.append(await bench.submit(queue, descriptor, label=f"{'copy' if queue % 2 == 0 else 'compress'} on ring {queue} after the failures"))
+    fresh.append(await bench.submit(1, bench.attention(growing, 0, rng, qtok=2, start=0, end=growing.length), label="decode after the failures"))
+    await bench.wait()
+    for job in fresh:
+        require_status(problems, job, Status.SUCCESS)
+    await settle(bench)
+    say(f"{len(fresh)} jobs after the failures done by cycle {env.cycle}")
+    final_check(bench, problems, "failed copies among other jobs")
+    await env.finish()
+
+
+@pytest.mark.sim
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_cross_cases(config, case):
+    run_cocotb("test_cross_cases", config, testcase=case)
