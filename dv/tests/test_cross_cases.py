@@ -48,7 +48,9 @@ RACE_TOKENS = 120
 MARGIN = 4
 QUIET_CYCLES = 2000
 SLOW_KV = 400
-DECODE_TOKENS = 256
+SLOW_TAIL = 1200
+FAST_BYTES = 4096
+DECODE_TOKENS = 192
 BROKEN_BLOCK = 2
 
 
@@ -346,41 +348,71 @@ async def broken_job(bench, rng, seq, queue, label):
     return job
 
 
+def plane_reads(bench, frame, plane, since):
+    """KV reads of one plane of a frame issued since a cycle."""
+    start = bench.host.pages.plane_address(frame, plane)
+    half = 1 << (bench.host.pages.frame_shift - 1)
+    return [txn for txn in bench.reads_of(start, half, ids=KV_READ_IDS) if txn.issue_cycle >= since]
+
+
+def slow_tails(bench, frame, cycles):
+    """Slow the reads of both planes of a frame past their first 4 KiB, so that a plane is read in part."""
+    half = 1 << (bench.host.pages.frame_shift - 1)
+    return [bench.env.mem.add_delay(bench.host.pages.plane_address(frame, plane) + FAST_BYTES, half - FAST_BYTES, cycles, write=False) for plane in (0, 1)]
+
+
 @cocotb.test()
 async def decode_error_against_abort_and_invalidation(dut):
     env, bench, rng, broken, other = await decode_setup(dut, 902)
-    frame = broken.entries[BROKEN_BLOCK].page
+    entry = broken.entries[BROKEN_BLOCK]
+    frame = entry.page
     problems = []
 
-    for case in ("abort", "invalidation", "invalidation and abort"):
+    for case in ("abort", "invalidation", "invalidation and abort", "invalidation of a rewritten entry"):
         abort = "abort" in case
         invalidate = "invalidation" in case
+        rewrite = "rewritten" in case
         ring = 3 if abort else 0
-        delay = env.mem.add_delay(*frame_range(bench, frame), SLOW_KV, write=False)
+        delays = slow_tails(bench, frame, SLOW_TAIL if rewrite else SLOW_KV)
 
         # Start the broken job beside the other context
-        bystander = await bench.submit(1, bench.attention(other, 0, rng, qtok=8, start=0, end=other.length), label=f"{case}: other context")
+        bystander = await bench.submit(1, bench.attention(other, 0, rng, qtok=4, start=0, end=other.length), label=f"{case}: other context")
         job = await broken_job(bench, rng, broken, ring, f"{case}: V plane of block {BROKEN_BLOCK} one line short")
         behind = await bench.submit(ring, bench.attention(other, 0, rng, qtok=2, start=5, end=other.length), label=f"{case}: job behind it")
         if abort:
             job.allowed = {Status.ABORTED}
             behind.allowed = {Status.ABORTED}
+        if rewrite:
+            job.allowed = {Status.FORMAT_MISMATCH}
 
-        # Act while the compressed planes are partly read
-        await poll_until(bench, lambda: open_kv_reads(bench, frame), every=2, what=f"{case}: a read of the compressed block")
-        done = len([txn for txn in bench.reads_of(*frame_range(bench, frame), ids=KV_READ_IDS) if txn.done_cycle is not None and txn.issue_cycle >= job.submitted])
-        say(f"{case}: compressed block read under way at cycle {env.cycle}, {done} of its bursts done")
+        # Act once the V plane is read in part
+        def partly_read():
+            reads = plane_reads(bench, frame, 1, job.submitted)
+            return any(txn.done_cycle is not None for txn in reads) and any(txn.done_cycle is None for txn in reads)
+
+        await poll_until(bench, partly_read, every=2, what=f"{case}: the V plane of the compressed block read in part")
+        done = len([txn for txn in plane_reads(bench, frame, 1, job.submitted) if txn.done_cycle is not None])
+        say(f"{case}: V plane read in part at cycle {env.cycle}, {done} of its bursts done")
         fence = None
+        if rewrite:
+            entry.v_lines += 1
+            bench.host.write_entry(broken, BROKEN_BLOCK)
         if invalidate:
             fence = await bench.submit(2, InvalidateDescriptor(tag=bench.host.take_tag(), sequence=broken.sequence), label=f"{case}: invalidate sequence {broken.sequence}")
         if abort:
             await bench.host.set_ring_control(ring, RING_CTRL_ABORT)
         await bench.wait(jobs=[job, behind, bystander] + ([fence] if fence else []))
-        env.mem.delays.remove(delay)
+        for delay in delays:
+            env.mem.delays.remove(delay)
         await settle(bench)
 
         # Check the records
-        require_one_of(problems, job, {Status.ABORTED, Status.DECODE_ERROR} if abort else {Status.DECODE_ERROR})
+        if abort:
+            require_one_of(problems, job, {Status.ABORTED, Status.DECODE_ERROR})
+        elif rewrite:
+            require_one_of(problems, job, {Status.DECODE_ERROR, Status.FORMAT_MISMATCH})
+        else:
+            require_status(problems, job, Status.DECODE_ERROR)
         require_status(problems, bystander, Status.SUCCESS)
         if fence is not None:
             require_status(problems, fence, Status.SUCCESS)
@@ -390,6 +422,12 @@ async def decode_error_against_abort_and_invalidation(dut):
             if status & RING_STATUS_ABORTING or not status & RING_STATUS_EMPTY:
                 problems.append(f"{case}: ring {ring} STATUS 0x{status:x} after the abort")
         say(f"{case}: broken job {job.record.status_name.lower()}, job behind it {behind.record.status_name.lower()}, other context {bystander.record.status_name.lower()}")
+
+    # Make the entry short again
+    entry.v_lines -= 1
+    bench.host.write_entry(broken, BROKEN_BLOCK)
+    fence = await bench.submit(2, InvalidateDescriptor(tag=bench.host.take_tag(), sequence=broken.sequence), label=f"invalidate sequence {broken.sequence} after making the entry short again")
+    await bench.wait(jobs=[fence])
 
     # Run the broken job and the other context once more
     again = await broken_job(bench, rng, broken, 3, "broken job again after the aborts")
