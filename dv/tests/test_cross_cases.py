@@ -416,7 +416,10 @@ async def decode_error_against_abort_and_invalidation(dut):
         require_status(problems, bystander, Status.SUCCESS)
         if fence is not None:
             require_status(problems, fence, Status.SUCCESS)
-            problems += FenceCheck(bench, fence).problems
+            check = FenceCheck(bench, fence)
+            problems += check.problems
+            bursts = ", ".join(f"0x{txn.addr:x}x{txn.length} {txn.issue_cycle}-{txn.done_cycle}" for txn in plane_reads(bench, frame, 1, job.submitted))
+            say(f"{case}: V plane bursts {bursts}, invalidation descriptor at cycle {check.start}, its record at cycle {check.record_issue}")
         if abort:
             status = await bench.host.ring_status(ring)
             if status & RING_STATUS_ABORTING or not status & RING_STATUS_EMPTY:
