@@ -441,6 +441,73 @@ async def decode_error_against_abort_and_invalidation(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def drain_abort_and_fence_on_busy_rings(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(905)
+    await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR)
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=4, page=16)
+    await bench.program_slot(0, config)
+    slow = bench.host.new_sequence(400, config)
+    bench.host.fill_random(slow, 160, rng)
+    quick = bench.host.new_sequence(401, config)
+    bench.host.fill_random(quick, 64, rng)
+    delays = [env.mem.add_delay(*frame_range(bench, entry.page), SLOW_KV, write=False) for entry in slow.entries]
+    problems = []
+
+    # Slow jobs on ring 1
+    running = [await bench.submit(1, bench.attention(slow, 0, rng, qtok=2, start=16 * number, end=slow.length), label=f"slow job {number} on ring 1") for number in range(3)]
+    for job in running:
+        job.allowed = {Status.ABORTED}
+    await poll_until(bench, lambda: any(open_kv_reads(bench, entry.page) for entry in slow.entries), every=4, what="a slow KV burst")
+
+    # An invalidation waiting on its fence, then an abort of its ring
+    fence = await bench.submit(2, InvalidateDescriptor(tag=bench.host.take_tag(), sequence=slow.sequence), label=f"invalidate sequence {slow.sequence} on ring 2")
+    behind = await bench.submit(2, bench.attention(quick, 0, rng, qtok=2, start=0, end=quick.length), label="job behind the invalidation on ring 2")
+    behind.allowed = {Status.ABORTED}
+    await bench.wait_dispatched(fence)
+    if fence.record is not None:
+        problems.append(f"{fence.label} completed before the abort, so the case was not produced")
+    await bench.host.set_ring_control(2, RING_CTRL_ABORT)
+    say(f"ring 2 aborted at cycle {env.cycle} with the invalidation dispatched and waiting")
+
+    # Drain ring 1, announce one more, then abort it
+    await bench.host.set_ring_control(1, RING_CTRL_DRAIN)
+    beyond = await bench.submit(1, bench.attention(quick, 0, rng, qtok=1, start=3, end=quick.length), label="job announced on ring 1 after the drain request")
+    beyond.result = beyond.result.restated(Status.ABORTED)
+    await bench.host.set_ring_control(1, RING_CTRL_DRAIN | RING_CTRL_ABORT)
+    say(f"ring 1 drained and then aborted at cycle {env.cycle}")
+    after = await bench.submit(1, bench.attention(quick, 0, rng, qtok=2, start=5, end=quick.length), label="job announced on ring 1 after the abort")
+    await service_until(bench, lambda: all(job.record is not None for job in running + [fence, behind, beyond]), what="the records of both rings")
+    for delay in delays:
+        env.mem.delays.remove(delay)
+    await settle(bench)
+
+    # Check the drain's end and the held job
+    irq_status = bench.host.irq_seen | await register(bench, REG_IRQ_STATUS)
+    if not irq_status & (1 << (IRQ_DRAINED_SHIFT + 1)):
+        problems.append(f"DRAINED[1] not raised after every descriptor up to the drain's tail completed (IRQ_STATUS 0x{irq_status:x})")
+    status = await bench.host.ring_status(1)
+    if not status & RING_STATUS_PAUSED or status & RING_STATUS_ABORTING:
+        problems.append(f"ring 1 STATUS 0x{status:x} after the drain and the abort")
+    if after.record is not None:
+        problems.append(f"{after.label} completed before PAUSE was cleared")
+    await bench.host.set_ring_control(1, 0)
+    await bench.wait()
+    require_status(problems, fence, Status.SUCCESS)
+    problems += FenceCheck(bench, fence).problems
+    require_status(problems, beyond, Status.ABORTED)
+    require_status(problems, after, Status.SUCCESS)
+    for queue in (1, 2):
+        status = await bench.host.ring_status(queue)
+        if status & RING_STATUS_ABORTING or not status & RING_STATUS_EMPTY:
+            problems.append(f"ring {queue} STATUS 0x{status:x} at the end")
+    statuses = ", ".join(f"{job.label} {job.record.status_name.lower()}" for job in running + [fence, behind, beyond, after])
+    say(f"records: {statuses}")
+    final_check(bench, problems, "drain, abort and fence on busy rings")
+    await env.finish()
+
+
 # Error reporting
 
 
