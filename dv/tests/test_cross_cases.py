@@ -9,7 +9,7 @@ from helpers_ext import FenceCheck, final_check, frame_span, head_dim_for_build,
 from sk_model import codec
 from sk_model.engine import Access
 
-from sk_tb.bench import COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, RECORD_WRITE_ID, model_slot
+from sk_tb.bench import COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, RECORD_WRITE_ID, model_slot, raw_descriptor
 from sk_tb.host import (
     IRQ_COMPLETION,
     IRQ_DRAINED_SHIFT,
@@ -601,6 +601,29 @@ async def error_registers_for_decode_and_record_errors(dut):
     say(f"after two decode errors and a success: {describe(state)}, last failing record from ring {last.queue}")
     expect(state, "after two decode errors and a success", ERR_INFO=int(Status.DECODE_ERROR) | (last.queue << 8), ERR_TAG=last.tag, JOBS_DONE=6, JOBS_FAILED=4)
     await env.apb.write(REG_IRQ_STATUS, 0xFF)
+
+    # Aborted, stale and rejected records set the registers too
+    await bench.host.set_ring_control(1, RING_CTRL_PAUSE)
+    aborted = await bench.submit(1, bench.attention(other, 0, rng, qtok=1, start=2, end=other.length), label="job aborted on a paused ring")
+    aborted.result = aborted.result.restated(Status.ABORTED)
+    stale = bench.attention(other, 0, rng, qtok=1, start=4, end=other.length)
+    stale.generation = (stale.generation + 1) & 0xFFFF
+    rejected = raw_descriptor(0x7E, bench.host.take_tag())
+    for number, (queue, action) in enumerate(((1, "abort"), (2, stale), (3, rejected))):
+        before = await error_state(bench)
+        if action == "abort":
+            await bench.host.set_ring_control(1, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+            job = aborted
+        else:
+            job = await bench.submit(queue, action, label=f"{'stale' if queue == 2 else 'unknown opcode'} descriptor on ring {queue}")
+        await wait_records(bench, 1)
+        state = await error_state(bench)
+        await take_records(bench)
+        status = Status(job.result.record.status)
+        say(f"after a record with {status.name.lower()}: {describe(state)}")
+        expect(state, f"after {job.label}", IRQ_STATUS=IRQ_COMPLETION | IRQ_ERROR, ERR_INFO=int(status) | (queue << 8), ERR_TAG=job.tag, JOBS_DONE=before["JOBS_DONE"] + 1, JOBS_FAILED=before["JOBS_FAILED"] + 1)
+        await env.apb.write(REG_IRQ_STATUS, 0xFF)
+    await bench.host.set_ring_control(1, 0)
 
     # Record writes that fail, for a decode error and for a success
     for what, make in (("decode error", lambda: broken_job(bench, rng, broken, 2, "decode error whose record write fails")), ("success", lambda: bench.submit(0, bench.attention(other, 0, rng, qtok=2, start=9, end=other.length), label="success whose record write fails"))):
