@@ -5,11 +5,12 @@ import dataclasses
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import FenceCheck, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
+from helpers_ext import WIDEST, FenceCheck, TrackedBench, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
 from sk_model import codec
 from sk_model.engine import Access
 
 from sk_tb.bench import COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, RECORD_WRITE_ID, model_slot, raw_descriptor
+from sk_tb.env import TopEnv
 from sk_tb.host import (
     IRQ_COMPLETION,
     IRQ_DRAINED_SHIFT,
@@ -37,7 +38,9 @@ from sk_tb.host import (
     InvalidateDescriptor,
     SlotConfig,
     Status,
+    frame_shift_for,
     ring_register,
+    to_bf16_bits,
     slot_register,
 )
 from sk_tb.runner import run_cocotb, sim_cases
@@ -51,6 +54,7 @@ SLOW_KV = 400
 SLOW_TAIL = 1200
 FAST_BYTES = 4096
 DECODE_TOKENS = 192
+NEW_ROWS = 4
 BROKEN_BLOCK = 2
 
 
@@ -326,8 +330,10 @@ def compress_block(bench, seq, block, short_v=0):
     return entry
 
 
-async def decode_setup(dut, seed):
-    env, bench = await start_bench(dut)
+async def decode_setup(dut, seed, cring_log2=6):
+    env = await TopEnv(dut).start()
+    bench = TrackedBench(env, frame_shift=frame_shift_for([WIDEST]))
+    await bench.setup(cring_log2=cring_log2)
     rng = np.random.default_rng(seed)
     config = SlotConfig(head_dim=head_dim_for_build(128), group=4, page=64)
     await bench.program_slot(0, config)
@@ -342,8 +348,8 @@ async def decode_setup(dut, seed):
     return env, bench, rng, broken, other
 
 
-async def broken_job(bench, rng, seq, queue, label):
-    job = await bench.submit(queue, bench.attention(seq, 0, rng, qtok=4, start=0, end=seq.length), label=label)
+async def broken_job(bench, rng, seq, queue, label, qtok=4, start=0):
+    job = await bench.submit(queue, bench.attention(seq, 0, rng, qtok=qtok, start=start, end=seq.length), label=label)
     bench.expect_status(job, Status.DECODE_ERROR)
     return job
 
@@ -505,6 +511,106 @@ async def drain_abort_and_fence_on_busy_rings(dut):
     statuses = ", ".join(f"{job.label} {job.record.status_name.lower()}" for job in running + [fence, behind, beyond, after])
     say(f"records: {statuses}")
     final_check(bench, problems, "drain, abort and fence on busy rings")
+    await env.finish()
+
+
+@cocotb.test()
+async def finished_jobs_behind_full_completion_ring_against_abort(dut):
+    env, bench, rng, broken, other = await decode_setup(dut, 906, cring_log2=2)
+    pages = bench.host.pages
+    config = bench.host.slots[0]
+    problems = []
+
+    # Fill the completion ring without reading it
+    fillers = [await bench.submit(0, bench.attention(other, 0, rng, qtok=1, start=number, end=other.length), label=f"filler {number}") for number in range(bench.host.cring_size - 1)]
+    await poll_until(bench, lambda: len([txn for txn in env.mem.w.log if txn.id == RECORD_WRITE_ID and txn.done_cycle is not None]) >= len(fillers), what="the filler records")
+
+    # Let a decode error, a failed copy and a success finish behind it, with little compute so that the smallest build finishes them early
+    failing = await broken_job(bench, rng, broken, 3, "decode error behind the full completion ring", qtok=1, start=BROKEN_BLOCK * broken.page)
+    lines = config.plane_bytes() // LINE_BYTES
+    source = other.entries[0].page
+    frame = pages.alloc()
+    error = env.mem.inject_error(pages.plane_address(source, 0), LINE_BYTES, write=False, port="r1", ids={COPY_READ_ID}, bursts=1)
+    copy = await bench.submit(3, CopyDescriptor(tag=bench.host.take_tag(), src_page=source, dst_page=frame, k_lines=lines, v_lines=lines), label="copy with a read error behind the full completion ring")
+    failed_copy(copy, bench, frame)
+    finished = await bench.submit(3, bench.attention(other, 0, rng, qtok=1, start=other.length - 20, end=other.length), label="success behind the full completion ring")
+    waiting = [failing, copy, finished]
+
+    def quiet():
+        outputs = bench.writes_of(finished.descriptor.out_addr, 2 * config.group * config.head_dim)
+        return outputs and all(txn.done_cycle is not None for port in env.mem.ports for txn in port.log) and error.hits > 0
+
+    await poll_until(bench, quiet, every=16, what="every transaction of the waiting jobs")
+    await env.cycles(QUIET_CYCLES)
+    open_ones = [txn for port in env.mem.ports for txn in port.log if txn.done_cycle is None]
+    if open_ones:
+        problems.append(f"{len(open_ones)} transactions open before the abort, first {open_ones[0]}")
+    await bench.host.set_ring_control(3, RING_CTRL_ABORT)
+    aborted_at = env.cycle
+    late = await bench.submit(3, bench.attention(other, 0, rng, qtok=1, start=11, end=other.length), label="job announced after the abort")
+    say(f"ring 3 aborted at cycle {aborted_at} with {len(waiting)} finished jobs waiting for completion ring space")
+
+    # Read the records
+    await bench.wait()
+    env.mem.remove_error(error)
+    await settle(bench)
+    require_status(problems, failing, Status.DECODE_ERROR)
+    require_status(problems, copy, Status.BUS_ERROR)
+    require_status(problems, finished, Status.SUCCESS)
+    require_status(problems, late, Status.SUCCESS)
+    say(f"records: {', '.join(f'{job.label} {job.record.status_name.lower()}' for job in waiting + [late])}")
+    final_check(bench, problems, "finished jobs behind a full completion ring against an abort")
+    await env.finish()
+
+
+@cocotb.test()
+async def decode_error_in_appending_step(dut):
+    env, bench, rng, broken, other = await decode_setup(dut, 907)
+    entry = broken.entries[BROKEN_BLOCK]
+    shape = (NEW_ROWS, broken.config.head_dim)
+    rows = (to_bf16_bits(rng.standard_normal(shape)), to_bf16_bits(rng.standard_normal(shape)))
+    bench.host.reserve(broken, NEW_ROWS)
+    bench.poison_rows(broken, broken.length, broken.length + NEW_ROWS)
+    problems = []
+
+    def step():
+        qpos0 = broken.length
+        return bench.host.attention_job(broken, 0, bench.query(rng, 0, NEW_ROWS), 0, qpos0 + NEW_ROWS, qpos0, *rows)
+
+    for case in ("abort", "decode error"):
+        abort = case == "abort"
+        ring = 3 if abort else 0
+        delays = slow_tails(bench, entry.page, SLOW_KV)
+
+        # Run the step beside an appending job of the other context
+        neighbour = await bench.submit(1, bench.appending(other, 0, rng, 3), label=f"{case}: appending job of the other context")
+        job = await bench.submit(ring, step(), label=f"{case}: step appending {NEW_ROWS} rows over the short V plane")
+        bench.expect_status(job, Status.DECODE_ERROR)
+        if abort:
+            job.allowed = {Status.ABORTED}
+            await poll_until(bench, lambda: plane_reads(bench, entry.page, 1, job.submitted), every=2, what="a read of the V plane")
+            await bench.host.set_ring_control(ring, RING_CTRL_ABORT)
+        await bench.wait(jobs=[job, neighbour])
+        for delay in delays:
+            env.mem.delays.remove(delay)
+        require_one_of(problems, job, {Status.ABORTED, Status.DECODE_ERROR} if abort else {Status.DECODE_ERROR})
+        require_status(problems, neighbour, Status.SUCCESS)
+        say(f"{case}: step {job.record.status_name.lower()}, other context {neighbour.record.status_name.lower()} by cycle {env.cycle}")
+
+    # Repair the entry, invalidate, and run the step again
+    entry.v_lines += 1
+    bench.host.write_entry(broken, BROKEN_BLOCK)
+    fence = await bench.submit(2, InvalidateDescriptor(tag=bench.host.take_tag(), sequence=broken.sequence), label=f"invalidate sequence {broken.sequence} after the repair")
+    await bench.wait(jobs=[fence])
+    again = await bench.submit(0, step(), label="the step again after the repair")
+    bench.host.record_append(broken, *rows)
+    readback = await bench.submit(0, bench.attention(broken, 0, rng, qtok=2, start=0, end=broken.length), label="read back over the appended rows")
+    await bench.wait()
+    for job in (fence, again, readback):
+        require_status(problems, job, Status.SUCCESS)
+    await settle(bench)
+    say(f"repair: {again.record.status_name.lower()}, read back {readback.record.status_name.lower()} by cycle {env.cycle}")
+    final_check(bench, problems, "decode error in an appending step")
     await env.finish()
 
 
