@@ -12,6 +12,7 @@ from sk_model.engine import Access
 from sk_tb.bench import COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, RECORD_WRITE_ID, model_slot, raw_descriptor
 from sk_tb.env import TopEnv
 from sk_tb.host import (
+    CTRL_ENABLE,
     IRQ_COMPLETION,
     IRQ_DRAINED_SHIFT,
     IRQ_ERROR,
@@ -19,6 +20,7 @@ from sk_tb.host import (
     RECORD_BYTES,
     REG_COUNTER_CLEAR,
     REG_CRING_TAIL,
+    REG_CTRL,
     REG_ERR_INFO,
     REG_ERR_TAG,
     REG_IRQ_ENABLE,
@@ -313,6 +315,63 @@ async def commits_against_abort_drain_and_pause(dut):
     await settle(bench)
     problems += history.stale_problems(racing)
     final_check(bench, problems, "commits against abort, drain and pause")
+    await env.finish()
+
+
+@cocotb.test()
+async def abort_of_rejected_descriptors_with_engine_disabled(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(908)
+    await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR)
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=4, page=16)
+    await bench.program_slot(0, config)
+    seq = bench.host.new_sequence(500, config)
+    bench.host.fill_random(seq, 64, rng)
+    lines = config.plane_bytes() // LINE_BYTES
+    problems = []
+
+    # Queue stale, rejected and valid descriptors with dispatch disabled
+    await env.apb.write(REG_CTRL, 0)
+    old = bench.host.generations[0]
+    stale_descriptor = bench.attention(seq, 0, rng, qtok=1, start=0, end=seq.length)
+    await bench.program_slot(0, config)
+    descriptors = [
+        ("stale attention", stale_descriptor),
+        ("stale compress", CompressDescriptor(tag=bench.host.take_tag(), slot=0, generation=old, src_page=seq.entries[0].page, dst_page=bench.host.pages.alloc())),
+        ("unknown opcode", raw_descriptor(0x41, bench.host.take_tag())),
+        ("copy above half a frame", CopyDescriptor(tag=bench.host.take_tag(), src_page=seq.entries[1].page, dst_page=bench.host.pages.alloc(), k_lines=4095, v_lines=lines)),
+        ("valid attention", bench.attention(seq, 0, rng, qtok=2, start=3, end=seq.length)),
+        ("copy", CopyDescriptor(tag=bench.host.take_tag(), src_page=seq.entries[2].page, dst_page=bench.host.pages.alloc(), k_lines=lines, v_lines=lines)),
+        ("invalidation", InvalidateDescriptor(tag=bench.host.take_tag(), sequence=seq.sequence)),
+    ]
+    queued = []
+    for name, descriptor in descriptors:
+        job = await bench.submit(1, descriptor, label=f"{name} queued with ENABLE clear")
+        job.result = job.result.restated(Status.ABORTED)
+        queued.append(job)
+    await settle(bench)
+    problems += [f"{job.label} completed with ENABLE clear before the abort" for job in queued if job.record is not None]
+    say(f"{len(queued)} descriptors held with ENABLE clear by cycle {env.cycle}")
+
+    # Abort with ENABLE still clear
+    await bench.host.set_ring_control(1, RING_CTRL_ABORT)
+    later = [await bench.submit(1, bench.attention(seq, 0, rng, qtok=1, start=number, end=seq.length), label=f"job {number} announced after the abort") for number in range(2)]
+    await service_until(bench, lambda: all(job.record is not None for job in queued), what="the aborted records with ENABLE clear")
+    await settle(bench)
+    for job in queued:
+        require_status(problems, job, Status.ABORTED)
+    problems += [f"{job.label} completed with ENABLE clear" for job in later if job.record is not None]
+    status = await bench.host.ring_status(1)
+    if status & RING_STATUS_ABORTING:
+        problems.append(f"ring 1 STATUS 0x{status:x} after the abort")
+    say(f"abort with ENABLE clear: {sum(job.record is not None and job.record.status == Status.ABORTED for job in queued)} of {len(queued)} aborted by cycle {env.cycle}")
+
+    # Enable again
+    await env.apb.write(REG_CTRL, CTRL_ENABLE)
+    await bench.wait()
+    for job in later:
+        require_status(problems, job, Status.SUCCESS)
+    final_check(bench, problems, "abort of rejected descriptors with the engine disabled")
     await env.finish()
 
 
