@@ -32,9 +32,11 @@ from sk_tb.host import (
     RING_CTRL_PAUSE,
     RING_HEAD,
     RING_STATUS_ABORTING,
+    RING_STATUS_DRAINING,
     RING_STATUS_EMPTY,
     RING_STATUS_PAUSED,
     SLOT_COMMIT,
+    CompletionRecord,
     CompressDescriptor,
     CopyDescriptor,
     InvalidateDescriptor,
@@ -670,6 +672,70 @@ async def decode_error_in_appending_step(dut):
     await settle(bench)
     say(f"repair: {again.record.status_name.lower()}, read back {readback.record.status_name.lower()} by cycle {env.cycle}")
     final_check(bench, problems, "decode error in an appending step")
+    await env.finish()
+
+
+def records_up_to(bench, tail):
+    """Keys of the records read so far and of those in the completion ring up to tail."""
+    keys = {job.key for job in bench.jobs.values() if job.record is not None}
+    index = bench.host.cring_head
+    while index != tail:
+        record = CompletionRecord.decode(bench.host.memory.read(bench.host.cring_base + RECORD_BYTES * index, RECORD_BYTES))
+        keys.add((record.queue, record.ring_index, record.tag))
+        index = (index + 1) % bench.host.cring_size
+    return keys
+
+
+@cocotb.test()
+async def drain_behind_full_completion_ring(dut):
+    env, bench, rng, broken, other = await decode_setup(dut, 909, cring_log2=2)
+    await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR)
+    drained = 1 << (IRQ_DRAINED_SHIFT + 2)
+    problems = []
+
+    # Fill the completion ring without reading it
+    fillers = [await bench.submit(0, bench.attention(other, 0, rng, qtok=1, start=number, end=other.length), label=f"filler {number}") for number in range(bench.host.cring_size - 1)]
+    await poll_until(bench, lambda: len([txn for txn in env.mem.w.log if txn.id == RECORD_WRITE_ID and txn.done_cycle is not None]) >= len(fillers), what="the filler records")
+
+    # Drain ring 2 with a success, a decode error and a stale job before the request
+    before = [await bench.submit(2, bench.attention(other, 0, rng, qtok=2, start=9, end=other.length), label="success before the drain")]
+    before.append(await broken_job(bench, rng, broken, 2, "decode error before the drain", qtok=1, start=BROKEN_BLOCK * broken.page))
+    stale = bench.attention(other, 0, rng, qtok=1, start=1, end=other.length)
+    stale.generation = (stale.generation + 1) & 0xFFFF
+    before.append(await bench.submit(2, stale, label="stale job before the drain"))
+    await bench.host.set_ring_control(2, RING_CTRL_DRAIN)
+    after = await bench.submit(2, bench.attention(other, 0, rng, qtok=1, start=13, end=other.length), label="job after the drain request")
+    await env.cycles(3 * QUIET_CYCLES)
+    irq_status = await register(bench, REG_IRQ_STATUS)
+    status = await bench.host.ring_status(2)
+    if irq_status & drained:
+        problems.append(f"DRAINED[2] raised while the completion ring was full (IRQ_STATUS 0x{irq_status:x})")
+    if not status & RING_STATUS_DRAINING:
+        problems.append(f"ring 2 STATUS 0x{status:x}: the drain ended while its records could not be written")
+    say(f"completion ring full for {3 * QUIET_CYCLES} cycles: IRQ_STATUS 0x{irq_status:x}, ring 2 STATUS 0x{status:x}")
+
+    # Read records one round at a time until DRAINED
+    deadline = env.cycle + 200_000
+    while True:
+        irq_status = await register(bench, REG_IRQ_STATUS)
+        if irq_status & drained:
+            tail = await register(bench, REG_CRING_TAIL) & 0xFFFF
+            break
+        assert env.cycle < deadline, "DRAINED[2] not raised after the completion ring was read"
+        await take_records(bench)
+        await env.cycles(64)
+    present = records_up_to(bench, tail)
+    problems += [f"{job.label} had no record when DRAINED[2] was raised" for job in before if job.key not in present]
+    await settle(bench)
+    if after.record is not None:
+        problems.append(f"{after.label} completed after the drain before PAUSE was cleared")
+    await env.apb.write(REG_IRQ_STATUS, drained)
+    await bench.host.set_ring_control(2, 0)
+    await bench.wait()
+    for job, status in zip(before + [after], (Status.SUCCESS, Status.DECODE_ERROR, Status.STALE_SLOT, Status.SUCCESS)):
+        require_status(problems, job, status)
+    say(f"drain behind a full completion ring done by cycle {env.cycle}")
+    final_check(bench, problems, "drain behind a full completion ring")
     await env.finish()
 
 
