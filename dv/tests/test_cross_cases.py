@@ -27,6 +27,7 @@ from sk_tb.host import (
     REG_IRQ_STATUS,
     REG_JOBS_DONE,
     REG_JOBS_FAILED,
+    RING_CTRL,
     RING_CTRL_ABORT,
     RING_CTRL_DRAIN,
     RING_CTRL_PAUSE,
@@ -374,6 +375,67 @@ async def abort_of_rejected_descriptors_with_engine_disabled(dut):
     for job in later:
         require_status(problems, job, Status.SUCCESS)
     final_check(bench, problems, "abort of rejected descriptors with the engine disabled")
+    await env.finish()
+
+
+@cocotb.test()
+async def abort_of_paused_ring_with_drain_waiting(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(910)
+    await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR)
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=4, page=16)
+    await bench.program_slot(0, config)
+    seq = bench.host.new_sequence(600, config)
+    bench.host.fill_random(seq, 96, rng)
+    drained = 1 << (IRQ_DRAINED_SHIFT + 3)
+    problems = []
+
+    # Queue jobs on a paused ring and request a drain
+    await bench.host.set_ring_control(3, RING_CTRL_PAUSE)
+    queued = [await bench.submit(3, bench.attention(seq, 0, rng, qtok=1, start=number, end=seq.length), label=f"job {number} on the paused ring") for number in range(3)]
+    for job in queued:
+        job.result = job.result.restated(Status.ABORTED)
+    await bench.host.set_ring_control(3, RING_CTRL_PAUSE | RING_CTRL_DRAIN)
+    await env.cycles(QUIET_CYCLES // 4)
+
+    # Abort while the drain waits for PAUSE to clear
+    await bench.host.set_ring_control(3, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+    beyond = await bench.submit(3, bench.attention(seq, 0, rng, qtok=2, start=4, end=seq.length), label="job announced after the abort")
+    deadline = env.cycle + 100_000
+    while any(job.record is None for job in queued):
+        assert env.cycle < deadline, "the aborted jobs did not complete on the paused ring"
+        await take_records(bench)
+        await env.cycles(64)
+    await env.cycles(QUIET_CYCLES)
+    await take_records(bench)
+    irq_status = await register(bench, REG_IRQ_STATUS)
+    status = await bench.host.ring_status(3)
+    say(f"aborted with the drain waiting: IRQ_STATUS 0x{irq_status:x}, ring 3 STATUS 0x{status:x}")
+    if irq_status & drained:
+        problems.append(f"DRAINED[3] raised while PAUSE was still set (IRQ_STATUS 0x{irq_status:x})")
+    if beyond.record is not None:
+        problems.append(f"{beyond.label} completed while the ring was paused")
+
+    # Clear PAUSE and let the drain end
+    await bench.host.set_ring_control(3, 0)
+    deadline = env.cycle + 100_000
+    while not await register(bench, REG_IRQ_STATUS) & drained:
+        assert env.cycle < deadline, "DRAINED[3] not raised after PAUSE was cleared"
+        await env.cycles(32)
+    await env.cycles(QUIET_CYCLES)
+    await take_records(bench)
+    status = await bench.host.ring_status(3)
+    control = await register(bench, ring_register(3, RING_CTRL))
+    say(f"drain ended: ring 3 STATUS 0x{status:x}, CTRL 0x{control:x}, job after the abort {beyond.record.status_name.lower() if beyond.record else 'held'}")
+    if status & (RING_STATUS_DRAINING | RING_STATUS_ABORTING):
+        problems.append(f"ring 3 STATUS 0x{status:x} after the drain")
+    await env.apb.write(REG_IRQ_STATUS, drained)
+    await bench.host.set_ring_control(3, 0)
+    await bench.wait()
+    for job in queued:
+        require_status(problems, job, Status.ABORTED)
+    require_status(problems, beyond, Status.SUCCESS)
+    final_check(bench, problems, "abort of a paused ring with a drain waiting")
     await env.finish()
 
 
