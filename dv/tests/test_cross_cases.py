@@ -9,10 +9,11 @@ from helpers_ext import WIDEST, FenceCheck, TrackedBench, final_check, frame_spa
 from sk_model import codec
 from sk_model.engine import Access
 
-from sk_tb.bench import COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, RECORD_WRITE_ID, model_slot, raw_descriptor
+from sk_tb.bench import CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, RECORD_WRITE_ID, model_slot, raw_descriptor
 from sk_tb.env import TopEnv
 from sk_tb.host import (
     CTRL_ENABLE,
+    DESCRIPTOR_BYTES,
     IRQ_COMPLETION,
     IRQ_DRAINED_SHIFT,
     IRQ_ERROR,
@@ -436,6 +437,55 @@ async def abort_of_paused_ring_with_drain_waiting(dut):
         require_status(problems, job, Status.ABORTED)
     require_status(problems, beyond, Status.SUCCESS)
     final_check(bench, problems, "abort of a paused ring with a drain waiting")
+    await env.finish()
+
+
+@cocotb.test()
+async def abort_over_unreadable_descriptor(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(911)
+    await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR)
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=4, page=16)
+    await bench.program_slot(0, config)
+    seq = bench.host.new_sequence(700, config)
+    bench.host.fill_random(seq, 96, rng)
+    problems = []
+
+    # Place three descriptors on the paused ring, the middle one unreadable
+    await bench.host.set_ring_control(2, RING_CTRL_PAUSE)
+    jobs = [bench.place(2, bench.attention(seq, 0, rng, qtok=1, start=number, end=seq.length), label=f"descriptor {number} on the paused ring", model=number != 1) for number in range(3)]
+    unreadable = jobs[1]
+    del bench.jobs[unreadable.key]
+    unreadable.record_tag = 0
+    bench.jobs[unreadable.key] = unreadable
+    unreadable.result = bench.engine.unreadable(2, unreadable.index)
+    for job in (jobs[0], jobs[2]):
+        job.result = job.result.restated(Status.ABORTED)
+    address = bench.host.rings[2] + DESCRIPTOR_BYTES * unreadable.index
+    error = env.mem.inject_error(address, DESCRIPTOR_BYTES, write=False, port="r0", ids={CONTROL_READ_ID})
+    await bench.host.doorbell(2)
+    await env.cycles(QUIET_CYCLES // 2)
+    await take_records(bench)
+    problems += [f"{job.label} completed while its ring was paused" for job in jobs if job.record is not None]
+
+    # Abort, then announce more
+    await bench.host.set_ring_control(2, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+    await service_until(bench, lambda: all(job.record is not None for job in jobs), what="the records of the aborted ring")
+    env.mem.remove_error(error)
+    await bench.host.set_ring_control(2, 0)
+    later = [await bench.submit(2, bench.attention(seq, 0, rng, qtok=2, start=number, end=seq.length), label=f"job {number} after the abort") for number in range(2)]
+    await bench.wait()
+    await settle(bench)
+    for job in (jobs[0], jobs[2]):
+        require_status(problems, job, Status.ABORTED)
+    require_status(problems, unreadable, Status.BUS_ERROR)
+    for job in later:
+        require_status(problems, job, Status.SUCCESS)
+    failed = [txn for txn in bench.reads_of(address, DESCRIPTOR_BYTES, ids={CONTROL_READ_ID}) if txn.error_beats]
+    if not failed:
+        problems.append("no read of the unreadable descriptor got an error, so the case was not produced")
+    say(f"abort over an unreadable descriptor: {', '.join(f'{job.label} {job.record.status_name.lower()} tag {job.record.tag}' for job in jobs if job.record)}, {len(failed)} failed descriptor reads")
+    final_check(bench, problems, "abort over an unreadable descriptor")
     await env.finish()
 
 
