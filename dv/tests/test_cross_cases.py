@@ -489,6 +489,61 @@ async def abort_over_unreadable_descriptor(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def compress_against_commit_and_abort(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(912)
+    await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR)
+    head_dim = head_dim_for_build(128)
+    narrow = SlotConfig(head_dim=head_dim, group=4, page=16)
+    wide = SlotConfig(head_dim=head_dim, group=4, page=32)
+    sources = {}
+    for config in (narrow, wide):
+        seq = bench.host.new_sequence(800 + config.page, config)
+        bench.host.fill_random(seq, 2 * config.page, rng)
+        sources[config.page] = seq
+    history = SlotHistory(bench, 2, rng)
+    first = await history.commit(narrow)
+    problems = []
+
+    def compress(generation, page, block=0):
+        return CompressDescriptor(tag=bench.host.take_tag(), slot=2, generation=generation, src_page=sources[page].entries[block].page, dst_page=bench.host.pages.alloc())
+
+    # Commit under PAUSE with compresses naming both generations
+    await bench.host.set_ring_control(1, RING_CTRL_PAUSE)
+    held = [
+        await bench.submit(1, compress(first, 16), label="compress naming the old generation", model=False),
+        await bench.submit(1, compress(first + 1, 32), label="compress naming the new generation", model=False),
+        await bench.submit(1, compress(first, 16, 1), label="second compress naming the old generation", model=False),
+    ]
+    second = await history.commit(wide)
+    for job in held:
+        bench.run_model(job)
+    await bench.host.set_ring_control(1, 0)
+    await bench.wait(jobs=held)
+    for job in held:
+        require_status(problems, job, Status.SUCCESS if job.descriptor.generation == second else Status.STALE_SLOT)
+    say(f"compress under a commit: {', '.join(job.record.status_name.lower() for job in held)} by cycle {env.cycle}")
+
+    # Abort compresses queued on a paused ring, one of them stale
+    await bench.host.set_ring_control(1, RING_CTRL_PAUSE)
+    queued = [await bench.submit(1, compress(generation, 32 if generation == second else 16, 1), label=f"compress naming generation {generation} on the paused ring") for generation in (second, second - 1, second)]
+    third = await history.commit(wide)
+    for job in queued:
+        job.result = job.result.restated(Status.ABORTED)
+    await bench.host.set_ring_control(1, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+    await service_until(bench, lambda: all(job.record is not None for job in queued), what="the aborted compresses")
+    await bench.host.set_ring_control(1, 0)
+    last = await bench.submit(1, compress(third, 32), label="compress after the abort")
+    await bench.wait()
+    for job in queued:
+        require_status(problems, job, Status.ABORTED)
+    require_status(problems, last, Status.SUCCESS)
+    say(f"aborted compresses: {', '.join(job.record.status_name.lower() for job in queued)}, then {last.record.status_name.lower()}")
+    final_check(bench, problems, "compress against commit and abort")
+    await env.finish()
+
+
 # Decode errors against abort and invalidation
 
 
