@@ -1049,6 +1049,33 @@ async def error_registers_for_decode_and_record_errors(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def record_write_errors_on_small_completion_ring(dut):
+    env, bench, rng, broken, other = await decode_setup(dut, 913, cring_log2=2)
+    problems = []
+
+    # Fail the record writes into two of the four slots, once each
+    errors = [env.mem.inject_error(bench.host.cring_base + RECORD_BYTES * slot, RECORD_BYTES, read=False, ids={RECORD_WRITE_ID}, bursts=1) for slot in (1, 2)]
+    jobs = []
+    for number in range(10):
+        queue = number % 4
+        if number % 3 == 1:
+            jobs.append(await broken_job(bench, rng, broken, queue, f"decode error {number} on ring {queue}", qtok=1, start=BROKEN_BLOCK * broken.page))
+        else:
+            jobs.append(await bench.submit(queue, bench.attention(other, 0, rng, qtok=1, start=number, end=other.length), label=f"decode {number} on ring {queue}"))
+    await bench.wait()
+    await settle(bench)
+    failed = [job for job in jobs if job.record.write_failed]
+    tail = await register(bench, REG_CRING_TAIL) & 0xFFFF
+    if len(failed) != len(errors) or any(error.hits != 1 for error in errors):
+        problems.append(f"{len(failed)} records taken from failed writes, error hits {[error.hits for error in errors]}, expected one for each of {len(errors)} slots")
+    if tail != bench.host.cring_head:
+        problems.append(f"CRING_TAIL {tail} after every record was read, the host's head is {bench.host.cring_head}")
+    say(f"{len(jobs)} jobs on a four-entry completion ring, records of {[job.label for job in failed]} written with an error")
+    final_check(bench, problems, "record write errors on a small completion ring")
+    await env.finish()
+
+
 # Failed copy and compress
 
 
