@@ -544,6 +544,58 @@ async def compress_against_commit_and_abort(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def drain_requested_while_aborting(dut):
+    env, bench = await start_bench(dut)
+    rng = np.random.default_rng(914)
+    await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR)
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=4, page=16)
+    await bench.program_slot(0, config)
+    slow = bench.host.new_sequence(900, config)
+    bench.host.fill_random(slow, 160, rng)
+    quick = bench.host.new_sequence(901, config)
+    bench.host.fill_random(quick, 48, rng)
+    delays = [env.mem.add_delay(*frame_range(bench, entry.page), SLOW_KV, write=False) for entry in slow.entries]
+    drained = 1 << (IRQ_DRAINED_SHIFT + 1)
+    problems = []
+
+    # Abort slow jobs, then request a drain while the ring is still aborting
+    doomed = [await bench.submit(1, bench.attention(slow, 0, rng, qtok=2, start=8 * number, end=slow.length), label=f"slow job {number}") for number in range(3)]
+    for job in doomed:
+        job.allowed = {Status.ABORTED}
+    await poll_until(bench, lambda: any(open_kv_reads(bench, entry.page) for entry in slow.entries), every=4, what="a slow KV burst")
+    await bench.host.set_ring_control(1, RING_CTRL_ABORT)
+    inside = await bench.submit(1, bench.attention(quick, 0, rng, qtok=1, start=2, end=quick.length), label="job announced after the abort, before the drain")
+    status = await bench.host.ring_status(1)
+    await bench.host.set_ring_control(1, RING_CTRL_DRAIN)
+    head_before = bench.host.cring_head
+    outside = await bench.submit(1, bench.attention(quick, 0, rng, qtok=1, start=4, end=quick.length), label="job announced after the drain request")
+    say(f"drain requested at cycle {env.cycle} with ring 1 STATUS 0x{status:x} after the abort")
+    if not status & RING_STATUS_ABORTING:
+        problems.append(f"ring 1 STATUS 0x{status:x} right after the abort, so the drain may not have met the abort")
+
+    # Wait for the drain's end
+    tail = await wait_drained(bench, 1)
+    present = records_up_to(bench, tail)
+    for delay in delays:
+        env.mem.delays.remove(delay)
+    problems += [f"{job.label} had no record when DRAINED[1] was raised" for job in doomed + [inside] if job.key not in present]
+    await settle(bench)
+    if outside.record is not None:
+        problems.append(f"{outside.label} completed before PAUSE was cleared")
+    status = await bench.host.ring_status(1)
+    if not status & RING_STATUS_PAUSED or status & (RING_STATUS_DRAINING | RING_STATUS_ABORTING):
+        problems.append(f"ring 1 STATUS 0x{status:x} after the drain")
+    await env.apb.write(REG_IRQ_STATUS, drained)
+    await bench.host.set_ring_control(1, 0)
+    await bench.wait()
+    require_status(problems, inside, Status.SUCCESS)
+    require_status(problems, outside, Status.SUCCESS)
+    say(f"records: {', '.join(f'{job.label} {job.record.status_name.lower()}' for job in doomed + [inside, outside])}, {(tail - head_before) % bench.host.cring_size} written before DRAINED")
+    final_check(bench, problems, "drain requested while aborting")
+    await env.finish()
+
+
 # Decode errors against abort and invalidation
 
 
