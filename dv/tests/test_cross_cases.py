@@ -46,8 +46,8 @@ from sk_tb.host import (
     Status,
     frame_shift_for,
     ring_register,
-    to_bf16_bits,
     slot_register,
+    to_bf16_bits,
 )
 from sk_tb.runner import run_cocotb, sim_cases
 
