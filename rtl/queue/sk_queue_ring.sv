@@ -292,6 +292,8 @@ module sk_queue_ring
   end
 
   // Drain: stop at the recorded tail, then report once the queue has no entry left
+  // A drain on a paused ring also waits for PAUSE to clear, even when an abort has already
+  // completed every descriptor up to its tail, so the drain always ends by pausing the ring.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       draining <= 1'b0;
@@ -302,7 +304,7 @@ module sk_queue_ring
       if (drain_request) begin
         draining   <= 1'b1;
         drain_tail <= tail;
-      end else if (drain_stop && !queue_busy) begin
+      end else if (drain_stop && !queue_busy && !ring_pause) begin
         draining <= 1'b0;
         drained  <= 1'b1;
       end
