@@ -316,7 +316,7 @@ Descriptor rings, q = 0..3, block at 0x100 + 0x20*q:
      - \
 
 Ring indices wrap at 2^SIZE. Descriptor i is at BASE + 64*i. The ring is empty when HEAD == TAIL; the host must keep at most 2^SIZE - 1 descriptors announced. BASE and SIZE may be changed only while the ring is empty.
-Drain: the tail at the drain request is recorded; descriptors up to it are processed and completed (records written); then PAUSE is set, DRAINING clears and DRAINED[q] is raised. Abort: the tail at the abort request is recorded; every dispatched job of the ring is terminated and completes with status aborted once nothing of it is in flight; every descriptor from HEAD up to the recorded tail is read (for its tag) and completed with status aborted without dispatch (a descriptor that cannot be read completes with bus error). Descriptors announced after the request are processed normally. A dispatched job whose work had all finished when the abort arrived completes with its own status. Copy, compress and invalidate commands already dispatched run to completion and complete with their own status. Descriptors are completed as aborted even while the ring is paused or CTRL.ENABLE is clear. A rejected descriptor (bad descriptor, stale slot) is completed only when it could have been dispatched, so PAUSE and CTRL.ENABLE hold it back. During a drain, nothing beyond the recorded tail is dispatched. A drain requested on a paused ring waits until PAUSE is cleared. Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. After reset STATUS.IDLE and every ring's STATUS.EMPTY read 1.
+Drain: the tail at the drain request is recorded; descriptors up to it are processed and completed (records written); then PAUSE is set, DRAINING clears and DRAINED[q] is raised. Abort: the tail at the abort request is recorded; every dispatched job of the ring is terminated and completes with status aborted once nothing of it is in flight; every descriptor from HEAD up to the recorded tail is read (for its tag) and completed with status aborted without dispatch (a descriptor that cannot be read completes with bus error). Descriptors announced after the request are processed normally. A dispatched job whose work had all finished when the abort arrived completes with its own status. Copy, compress and invalidate commands already dispatched run to completion and complete with their own status. Descriptors are completed as aborted even while the ring is paused or CTRL.ENABLE is clear. A rejected descriptor (bad descriptor, stale slot) is completed only when it could have been dispatched, so PAUSE and CTRL.ENABLE hold it back. During a drain, nothing beyond the recorded tail is dispatched. A drain requested on a paused ring waits until PAUSE is cleared, also when an abort completes every descriptor up to its tail in the meantime. It then ends at once, sets PAUSE again and raises DRAINED[q], so a descriptor announced after the abort stays held. Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. After reset STATUS.IDLE and every ring's STATUS.EMPTY read 1.
 
 Completion ring, block at 0x200:
 
