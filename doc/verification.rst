@@ -531,14 +531,9 @@ The error trials run with 40 to 64 cycles of read latency and 8 to 32 cycles of 
    * - ``interleaved_beats_every_id``
      - The same traffic over 240-token sequences runs with 150 to 250 cycles of read latency, and every read beat comes from another burst than the one before whenever another burst is ready. On read port 0 the KV IDs and ID 14, and on read port 1 the KV IDs and ID 15, must each take part in the interleaving, with a burst broken up by another ID or with a beat that breaks up another burst.
 
-Regression runs that set ``SK_REGRESS_SEEDS`` also collect ``test_bus_errors_cross``, which runs the seven error cases that alternate the responses with both responses at every position. ``make regress`` names only ``test_mix.py``, so you run it with ``SK_REGRESS_SEEDS=1 python3 -m pytest -q dv/tests/test_bus_errors.py -k cross``.
+``make regress`` also collects ``test_bus_errors_cross_regress``, which runs the seven error cases that alternate the responses with both responses at every position.
 
-``python3 -m pytest -q dv/tests/test_bus_errors.py -n 2`` ran the 22 items (11 cases on both shipped builds) on the RTL of 66ac9bf with the testbench of fdbd4ba on 2026-12-21, in 574 s of wall time on a machine loaded to 14 to 18 by other runs. The cases simulated 13,000 to 26,000 cycles on the default build and 14,000 to 70,000 on the smallest build. Three items fail, because a failed job goes on issuing requests:
-
-- ``query_and_new_row_errors`` on the default build. After an error on the first beat of the job's first Q or new-row burst, the job offers its remaining Q and new-row bursts 100 to 480 cycles after the failing burst ended. On the smallest build the Q rows take two bursts, and the second is already offered when the error arrives.
-- ``output_and_lse_write_errors`` on both builds. After an error response to the first output burst or to the LSE burst, the job writes the rest of its output, up to 1,500 cycles later.
-
-Every other item passes. Errors on K, V, table line and row writes stop the job's requests within the allowance, and every record followed the job's last data transfer. The engine reads one descriptor and one table line per burst, so for these clients the three positions are three single-beat bursts. A record is one beat, and the LSE of 48 rows is one burst of three beats. A failed copy or compress goes on with up to four copy bursts after the error, which the specification does not forbid.
+``python3 -m pytest -q dv/tests/test_bus_errors.py -n 2`` ran the 22 items (11 cases on both shipped builds) on the RTL of 66ac9bf on 2026-12-21, in 574 s of wall time on a machine loaded to 14 to 18 by other runs. The cases simulated 13,000 to 26,000 cycles on the default build and 14,000 to 70,000 on the smallest build. Three items failed, because a failed job went on issuing requests. After an error on the first beat of the first Q or new-row burst, the job still issued the control reads it had handed to the read channel, 100 to 480 cycles after the failing burst. After an error response to an output or LSE burst, the job still wrote the rest of its output, up to 1,500 cycles later. The read channel now drops a cancelled context's requests that have not reached AR, and finalize stops offering a job's bursts once one of its own writes fails. Errors on K, V, table line and row writes stopped the job's requests within the allowance before these fixes, and every record followed the job's last data transfer. The engine reads one descriptor and one table line per burst, so for these clients the three positions are three single-beat bursts. A record is one beat, and the LSE of 48 rows is one burst of three beats. A failed copy or compress goes on with up to four copy bursts after the error, which the specification does not forbid.
 
 Codec and arithmetic limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -675,6 +670,47 @@ The cases in ``dv/tests/test_shape_limits.py`` drive jobs at the edges of what t
 The short descriptors of the ring cases carry unknown opcodes (bad descriptor) or invalidate all. They are read with a latency of 2 cycles, so thousands of them pass in a few hundred thousand cycles. ``make regress`` collects the two long cases (``test_shape_limits_regress``) once per build in ``REGRESS_BUILDS`` whenever ``SEEDS`` is above 0.
 
 On the RTL of 66ac9bf two cases stopped on checker assertions, and both were faults of the checkers, not of the design. The page decoder checker formed the end of the last logical block in 32 bits, so ``last_block_of_the_field`` stopped when the first job read the block that ends at 2^32. The write-response checker of the finalize arbiter compared two 16-bit counts that wrap, so ``largest_rings_wrap`` stopped near the 65,536th record. Both checkers compare exactly now, and ``last_block_of_the_field`` passes on both builds with its outputs equal to the model's.
+
+Cross cases
+~~~~~~~~~~~
+
+``dv/tests/test_cross_cases.py`` combines ring control, slot commits, decode errors and bus errors at the top level, where the earlier cases took them one at a time. Every job is compared with the model, and every descriptor must complete exactly once with the status that the specification gives for the stimulus. Every case runs on both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``commits_against_abort_drain_and_pause``
+     - Slot 1 cycles through three configurations while ring 2 is paused, toggled, drained and aborted. Jobs held by PAUSE across a commit must complete with stale slot. Jobs that race a commit must run with the configuration of the generation they name or complete with stale slot, and stale slot only when a commit fell between their doorbell and their record. Jobs announced after a drain request or an abort wait for PAUSE to clear, and jobs still queued when the ring was paused and then aborted must complete aborted, not stale.
+   * - ``abort_of_rejected_descriptors_with_engine_disabled``
+     - With CTRL.ENABLE clear, ring 1 holds a stale attention job, a stale compress, an unknown opcode, a copy above half a frame, a valid job, a copy and an invalidation. None may complete until the ring is aborted, and then all must complete aborted while ENABLE is still clear. Jobs announced after the abort wait for ENABLE.
+   * - ``abort_of_paused_ring_with_drain_waiting``
+     - Three jobs are queued on a paused ring, a drain is requested, and the ring is aborted while the drain waits. The jobs must complete aborted, and DRAINED must not be raised while PAUSE is still set.
+   * - ``abort_over_unreadable_descriptor``
+     - Three descriptors are placed on a paused ring with every read of the middle one answered with SLVERR, and the ring is aborted. The outer two must complete aborted, and the middle one with bus error and tag 0.
+   * - ``compress_against_commit_and_abort``
+     - Compress commands naming the old and the new generation of a slot are held by PAUSE across a commit that changes the page size. They must complete with stale slot or compress with the new configuration. Compresses queued on a paused ring, one of them stale, must complete aborted when the ring is aborted.
+   * - ``drain_requested_while_aborting``
+     - Three slow jobs are aborted, one job is announced, and a drain is requested while ABORTING still reads 1. The aborted jobs and the job announced between the two requests must have their records before DRAINED, the latter with success, and a job announced after the drain request must wait for PAUSE to clear.
+   * - ``decode_error_against_abort_and_invalidation``
+     - A decode reads a compressed block whose V plane is one line short, with the reads past the first 4 KiB of each plane slowed. Once the V plane is read in part, its ring is aborted, its sequence is invalidated, both, or the entry is made whole and the sequence invalidated. The job must complete once with decode error, aborted where its ring was aborted, and decode error or format mismatch where its entry was rewritten. Every invalidation must pass the fence check, and the other context and the jobs behind must match the model.
+   * - ``drain_abort_and_fence_on_busy_rings``
+     - An invalidation waits on its fence behind slow KV reads when its ring is aborted, and must still complete with success after the fence. On the ring of the slow jobs, a drain and then an abort are requested. A job announced between the two must complete aborted, DRAINED must be raised, and a job announced after the abort must wait for PAUSE to clear.
+   * - ``finished_jobs_behind_full_completion_ring_against_abort``
+     - A decode error, a copy with a read error and a successful decode finish while the four-entry completion ring is full, and their ring is then aborted. Each must complete with its own status, because its work had finished when the abort arrived.
+   * - ``decode_error_in_appending_step``
+     - A step that appends four rows over a compressed block with a short V plane runs beside an appending job of the other context, once with its ring aborted and once alone. It must complete aborted or with decode error, and the other context must match the model. After the entry is repaired and the sequence invalidated, the step runs again and a read back over the appended rows must match the model.
+   * - ``drain_behind_full_completion_ring``
+     - A success, a decode error and a stale job are drained on ring 2 while the completion ring is full. DRAINED must not be raised and DRAINING must stay set while no record can be written, and once the host reads the ring, every job before the drain must have its record before DRAINED.
+   * - ``error_registers_for_decode_and_record_errors``
+     - Records with every kind of status are written one or two at a time, and IRQ_STATUS, ``irq``, ERR_INFO, ERR_TAG, JOBS_DONE and JOBS_FAILED are read after each. A success leaves ERR_INFO and ERR_TAG alone, the last failing record in ring order sets them, and masking ERROR drops ``irq`` while the status bit stays set. Record writes that get SLVERR, for a decode error and for a success, must still advance CRING_TAIL. The registers they change are printed but not checked, because the specification does not cover them.
+   * - ``record_write_errors_on_small_completion_ring``
+     - Ten jobs, some with decode error, complete through a four-entry completion ring whose slots 1 and 2 answer one record write each with SLVERR. Every job must complete once, two records must come from failed writes, and CRING_TAIL must end at the host's head.
+   * - ``failed_copies_among_other_jobs``
+     - A copy fails on a read between an appending step and a compress on the same ring, a copy fails on a write while its write responses are held and its ring is aborted, and a compress fails on a read. Each must complete once with bus error (the aborted copy too, because a dispatched copy keeps its own status), and its record must follow its last write response. The jobs around it, and new copies, compresses and decodes on every ring, must match the model.
+
+On the RTL before 6b84302, ``abort_of_paused_ring_with_drain_waiting`` failed on both builds, because the ring raised DRAINED[3] while it was still paused once the abort had completed the drain's descriptors. The drain now ends only after PAUSE is cleared, as the interface specification states.
 
 Parameter sweeps
 ----------------
