@@ -98,7 +98,7 @@ The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, 
 
 ### Continuous integration
 
-On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutants one after another on three eighths of the cores and `make test` beside them on the rest. With fewer cores it runs those four first and then `make test`, each on every core. `make test` starts the work units with the longest recorded times first, and `make mutants` runs the rows whose recorded times add up to 720 s on every machine, with every cited equivalence proof. Coverage is not part of CI, because its instrumented builds and runs take over two hours on 8 cores (see Known issues). The checks that repeat in full outside CI are in the release checks table below.
+On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutants one after another on three eighths of the cores and `make test` beside them on the rest. With fewer cores it runs those four first and then `make test`, each on every core. `make test` starts the work units with the longest recorded times first, and `make mutants` runs the rows whose recorded times add up to 720 s, with every cited equivalence proof. On fewer than four cores `.ci/run` leaves out two parts so that it stays near an hour: `make lint` and `make elab` take the two shipped builds only, and the ten sweep points run in `make lint-sweep` and `make elab-sweep`. The mutant rows are chosen to add up to 720 s times the cores over eight (180 s on two cores), and `make mutants MUTANT_BUDGET=` runs the rest. `make test` runs in full on every machine. Coverage is not part of CI, because its instrumented builds and runs take over two hours on 8 cores (see Known issues). The checks that repeat in full outside CI are in the release checks table below.
 
 The local run of `.ci/run` on a4399e1 (2026-12-21, a fresh clone with an empty HOME, 8 cores with no other work) passed in 1,244 s: `make lint` in 226 s, `make elab` in 555 s, `make formal` (20 of 20 proofs) in 75 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) in 383 s on three cores, and `make test` (279 passed, 1 expected failure, 648 s of pytest after the builds) on five. The run before it, on e7d2b89 with the machine shared at first with the release checks, passed in 1,893 s. The commits after a4399e1 change only documents. No run on 2 cores was made.
 
