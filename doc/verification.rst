@@ -1286,6 +1286,27 @@ The netlist is that of ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 M
      - 287 s with the Verilator build
      - 0.45 GB
 
+The decode case for the whole netlist is ``test_gate_level.py`` (``decode_bf16_and_compressed``): one decode step over three blocks of 16 tokens at D=64 and G=2, a BF16 block, a compressed block and a partly filled BF16 block, which reads both ports, writes the output rows, the LSE and the record, and takes 1,541 cycles on the RTL. The netlist for these runs was synthesized again on 66ac9bf (RTL of f9fb424) with the same result as above (1,754,667 cells, 902.2 ps setup slack at WC, 2,539 s in the synthesis step and 46 minutes in all, 7.75 GB at its peak).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Commit
+     - Result
+     - Time
+     - Peak memory
+   * - ``make gls GLS_STEPS=test GLS_CASE=test_gate_level.decode_bf16_and_compressed GLS_CASE_NETLIST=full GLS_MEMORY_LIMIT=20``
+     - 0d7604c
+     - failed at cycle 533. The first KV read of the job carries X on ARADDR bits 56, 51 and 29 while ARVALID is high (the known bits give 0x41694000, a frame address). Every earlier read and the register accesses were known.
+     - 323 s compile, 537 s case
+     - 15.05 GB (compile)
+   * - the same with ``GLS_RAM_RANDOM=1``
+     - 0279f50
+     - failed in the same way on the same bits, so the X does not come from RAM contents
+     - 1,000 s compile, 1,411 s case (0.4 cycles/s)
+     - 15.05 GB
+
 Before the first clock edge in reset every control output is X, as a synchronous reset gives. At 4 cycles/s the 5,027 cycles of the decode case would take more than 20 minutes on the cone alone, and the whole netlist is three times larger.
 
 Continuous integration

@@ -203,11 +203,15 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - Layout sign-off is incomplete. `make pnr` lays out `sk_regs` only, and its steps (`make layout`, `make synth` of the smallest build and `make gls`) ran one by one, not as one `make pnr`. The `sk_regs` finish report lists nine max-slew violations of at most 9.7 ps on one net, which `syn/layout_report.py` does not check. `sk_top` (3.5 million cells at the default build, 1.75 million at the smallest) and the other units (2 to 47 times the cells of `sk_regs`) were not laid out, because their detailed routing would take tens to hundreds of CPU hours on this flow (`doc/synthesis.rst`, What was not laid out). The clock target is therefore met only before placement.
 - Hold at BC misses before placement by 1.3 to 22.3 ps in `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` and in `sk_top` at both builds, on paths from a flop or an input straight into macro write data. Only a layout with hold repair can close them, and none of these designs was laid out.
 - `make synth` of the default `sk_top` ran on 727dd84 and was not repeated on f9fb424, because it needs about 15 GB for STA and could not share the machine with the other release checks. The 120 source files and 4 flow files that it read are byte-identical at f9fb424 (the fingerprints that `syn/run.sh` records were checked against f9fb424), so it synthesized the released RTL.
-- Gate-level simulation covers only the part of the smallest netlist that drives the control outputs and PRDATA, because Icarus needs about 16 GB for the whole netlist. No job with KV traffic has run on gates, and the AXI address and write-data outputs were not checked on gates.
-- The requirements put coverage in CI, but it runs outside CI (`make coverage`), because the instrumented builds and the suite take over two hours on 8 cores. Its last run is of 0d292bf, before the fetch fixes of 34d2d34 and 727dd84 and the quantizer change of 13a77ea, and it was not repeated on f9fb424 for the time. The cases added after it were checked for their own corners only.
+- The decode case on the whole smallest netlist (`test_gate_level.py`, `decode_bf16_and_compressed`, 15 GB in Icarus) stops at cycle 533, because the job's first KV read carries X on ARADDR bits 56, 51 and 29. The same happens with every RAM word random at the start, so the X does not come from RAM contents, and its source was not found (`doc/verification.rst`, Gate-level results). No job with KV traffic has completed on gates, and the write-data outputs were not checked there.
+- The requirements put coverage in CI, but it runs outside CI (`make coverage`), because the instrumented builds and the suite take over two hours on 8 cores. Its last run is of 0d292bf, before the fetch fixes of 34d2d34 and 727dd84 and the quantizer change of 13a77ea, and it was not repeated on f9fb424 or on the fixes after it, for the time. The cases added after it were checked for their own corners only.
 - Mutant row 80 is shown equivalent only with undefined bits read as zero, because its extra loop pass reads a bit of `present` that does not exist. Rows 90, 94, 119 and 123 are killed only by reset cases that read the flags themselves.
 - Formal limits: the walker's end-to-end version check is bounded at depth 18 and has no simulation twin. The job table's response bound assumes that its neighbours answer within 16, 8 and 4 cycles. The record-slot proof checks a copy of the checker's counting logic, so a change to that logic must be copied into `dv/formal/sk_record_aw_formal.sv`.
 - `make elab` keeps the hierarchy for the two shipped builds only, so a multiply driven net that exists only at a sweep point would not be found. The hierarchical read uses the behavioural RAM models, where synthesis reads the macros as black boxes.
 - The random mix brackets the record's cycles field from the bus, because dispatch and the hand-over to the write master cannot be seen at the ports, and it allows 2 cycles at each end. Commands, rejected descriptors and jobs aborted before dispatch have only the upper bound. A replay of an aborted job on an FP8 sequence is compared with the model at its replay only, because a repeated append may quantize its rows with another slot's scales.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- The time of `.ci/run` on 2 cores was not measured. On 8 idle cores it took 21 minutes, within the aim of 30.
+- Release 1.1 has not been made. The fixes since release 1.0 passed their own cases, the files that exercise their units, `make test` and the mix seeds, but `make test-small`, `make sweep`, `make regress SEEDS=50`, the full mutant table, `make targets`, `make synth-units`, `make synth` and `make coverage` were not run on one commit that holds them.
+- CI_TIMES_PLACEHOLDER
+- Weighted round-robin takes one prefetched descriptor per ring. With jobs as short as 16 tokens the next descriptor of a ring has often not arrived when its turn comes back, so the turn passes and dispatch falls back to plain round-robin (weights 3, 1, 1, 1 gave the order 0123 0123). `weights_rewritten_while_busy` slows its jobs so that the weights show.
+- The interface specification gives the stop rule for failed attention jobs only. A failed copy or compress goes on with up to four copy bursts after the error. A record write that gets an error response sets ERR_INFO to bus error on queue 0 for a record whose own status was success, a value that no record holds, and the specification does not say what ERR_INFO, JOBS_DONE and the interrupts do then.
+- Several new top-level cases took more than 60 s of wall time each on the default build when they were written, on a machine loaded by eight other runs. They were not timed on an idle machine.
