@@ -361,6 +361,56 @@ async def error_kill_abort_drain(dut):
 
 
 @cocotb.test()
+async def abort_with_drain_waiting_on_paused_ring(dut):
+    """A drain requested on a paused ring waits for PAUSE to clear, even after an abort has
+    completed every descriptor up to its tail, then pauses the ring again."""
+    await start(dut, seed=13)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+    drained = 1 << (4 + 3)
+
+    # Announce three descriptors on paused ring 3 and request a drain
+    await apb.write(ring_reg(3, "CTRL"), 0x1)
+    await bench.post(3, [attention_desc(tag=0x360 + i, seq_id=40 + i) for i in range(3)])
+    await apb.write(ring_reg(3, "CTRL"), 0x3)
+    for _ in range(50):
+        await FallingEdge(dut.clk)
+
+    # Abort the ring with the drain waiting, then announce one more
+    await apb.write(ring_reg(3, "CTRL"), 0x5)
+    await bench.post(3, [attention_desc(tag=0x363, seq_id=43)])
+    for tag in (0x360, 0x361, 0x362):
+        record = await bench.wait_record(tag)
+        assert record["status"] == ST_ABORTED, f"tag 0x{tag:x} status {record['status']}"
+    dut._log.info("abort completed the three descriptors on the paused ring")
+
+    # Hold the drain while PAUSE stays set
+    for _ in range(6):
+        for _ in range(50):
+            await FallingEdge(dut.clk)
+        assert not (await apb.read(IRQ_STATUS)) & drained, "DRAINED raised while PAUSE was set"
+        status = await apb.read(ring_reg(3, "STATUS"))
+        assert status == 0x3, f"ring 3 STATUS 0x{status:x} with the drain waiting, expected PAUSED and DRAINING"
+    dut._log.info("drain still waiting 300 cycles after the abort")
+
+    # Clear PAUSE and let the drain end
+    await apb.write(ring_reg(3, "CTRL"), 0)
+    for _ in range(50):
+        await FallingEdge(dut.clk)
+    assert (await apb.read(IRQ_STATUS)) & drained, "DRAINED not raised after PAUSE was cleared"
+    status = await apb.read(ring_reg(3, "STATUS"))
+    assert status == 0x1, f"ring 3 STATUS 0x{status:x} after the drain, expected PAUSED only"
+    assert await apb.read(ring_reg(3, "CTRL")) == 0x1, "PAUSE not set again by the drain"
+
+    # The descriptor announced after the abort stays held
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+    assert not bench.store.jobs and bench.record(0x363) is None, "descriptor after the abort left the paused ring"
+    dut._log.info("drain ended after PAUSE cleared and held the later descriptor")
+
+
+@cocotb.test()
 async def idle_and_job_kill(dut):
     """STATUS.IDLE waits for the read and write ports, and a killed job stays marked by id after
     its context is released, until its record is written."""
