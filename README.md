@@ -100,7 +100,9 @@ The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, 
 
 On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutants one after another on three eighths of the cores and `make test` beside them on the rest. With fewer cores it runs those four first and then `make test`, each on every core. `make test` starts the work units with the longest recorded times first, and `make mutants` runs the rows whose recorded times add up to 720 s, with every cited equivalence proof. On fewer than four cores `.ci/run` leaves out two parts so that it stays near an hour: `make lint` and `make elab` take the two shipped builds only, and the ten sweep points run in `make lint-sweep` and `make elab-sweep`. The mutant rows are chosen to add up to 720 s times the cores over eight (180 s on two cores), and `make mutants MUTANT_BUDGET=` runs the rest. `make test` runs in full on every machine. Coverage is not part of CI, because its instrumented builds and runs take over two hours on 8 cores (see Known issues). The checks that repeat in full outside CI are in the release checks table below.
 
-The local run of `.ci/run` on a4399e1 (2026-12-21, a fresh clone with an empty HOME, 8 cores with no other work) passed in 1,244 s: `make lint` in 226 s, `make elab` in 555 s, `make formal` (20 of 20 proofs) in 75 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) in 383 s on three cores, and `make test` (279 passed, 1 expected failure, 648 s of pytest after the builds) on five. The run before it, on e7d2b89 with the machine shared at first with the release checks, passed in 1,893 s. The commits after a4399e1 change only documents. No run on 2 cores was made.
+Two runs of `.ci/run` on two cores (`taskset -c 6,7`, so that it sees two cores, in a fresh clone with an empty HOME, 2026-12-21) were made while other runs used the remaining six cores. On b685466, before the top-level cases of `test_config_race.py`, `test_ring_control.py`, `test_fence_load.py`, `test_bus_errors.py` and `test_codec_limits.py`, it passed in 2,643 s (44 minutes): `make lint` 55 s, `make elab` 166 s, `make formal` 102 s, `make mutants` 484 s (14 rows and the 6 proofs), `make test` 279 passed and 1 expected failure. On 5b683b6, with those five files, it took 3,180 s (53 minutes): `make lint` 63 s, `make elab` 180 s, `make formal` 115 s, `make mutants` 482 s, and `make test` 345 passed, 1 expected failure and 1 failure, `test_bus_errors[default-query_and_new_row_errors]`, the read fault that dbd442c fixed afterwards. The files added after 5b683b6 (`test_shape_limits.py`, `test_cross_cases.py`, the hostile mix seeds and `test_gate_level.py`) add about 630 s of single-core time by the times of their own runs, about 5 minutes on two cores, which was not measured.
+
+The local run of `.ci/run` on a4399e1 (2026-12-21, a fresh clone with an empty HOME, 8 cores with no other work) passed in 1,244 s: `make lint` in 226 s, `make elab` in 555 s, `make formal` (20 of 20 proofs) in 75 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) in 383 s on three cores, and `make test` (279 passed, 1 expected failure, 648 s of pytest after the builds) on five. The run before it, on e7d2b89 with the machine shared at first with the release checks, passed in 1,893 s. That run predates every case added since release 1.0.
 
 ## Measured results
 
@@ -211,7 +213,7 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - The random mix brackets the record's cycles field from the bus, because dispatch and the hand-over to the write master cannot be seen at the ports, and it allows 2 cycles at each end. Commands, rejected descriptors and jobs aborted before dispatch have only the upper bound. A replay of an aborted job on an FP8 sequence is compared with the model at its replay only, because a repeated append may quantize its rows with another slot's scales.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
 - Release 1.1 has not been made. The fixes since release 1.0 passed their own cases, the files that exercise their units, `make test` and the mix seeds, but `make test-small`, `make sweep`, `make regress SEEDS=50`, the full mutant table, `make targets`, `make synth-units`, `make synth` and `make coverage` were not run on one commit that holds them.
-- CI_TIMES_PLACEHOLDER
+- `.ci/run` on two cores was measured on 5b683b6 at 53 minutes, within the aim of 60, and not on the final commit, whose added cases are estimated at 5 more minutes there.
 - Weighted round-robin takes one prefetched descriptor per ring. With jobs as short as 16 tokens the next descriptor of a ring has often not arrived when its turn comes back, so the turn passes and dispatch falls back to plain round-robin (weights 3, 1, 1, 1 gave the order 0123 0123). `weights_rewritten_while_busy` slows its jobs so that the weights show.
 - The interface specification gives the stop rule for failed attention jobs only. A failed copy or compress goes on with up to four copy bursts after the error. A record write that gets an error response sets ERR_INFO to bus error on queue 0 for a record whose own status was success, a value that no record holds, and the specification does not say what ERR_INFO, JOBS_DONE and the interrupts do then.
 - Several new top-level cases took more than 60 s of wall time each on the default build when they were written, on a machine loaded by eight other runs. They were not timed on an idle machine.
