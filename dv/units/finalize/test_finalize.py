@@ -80,6 +80,10 @@ class Job:
         self.killed = killed
         self.bus_error = bus_error
         self.late_kill = False
+        self.stopped = False
+        self.response_delay = None
+        self.error_taken = None
+        self.last_offer = None
         self.aw_count = 0
         self.out_addr = OUT_BASE + index * 0x10000 + PAGE - BEAT * random.randint(1, 24)
         self.lse_addr = LSE_BASE + index * 0x2000 + random.choice([0, PAGE - BEAT, PAGE - 2 * BEAT])
@@ -228,6 +232,10 @@ class Bench:
         if in_flight and int(dut.write_idle.value):
             self.fail("write port idle with a burst in flight")
         awready = int(random.random() < AW_READY)
+        if int(dut.awvalid.value) and int(dut.awid.value) == 0:
+            for job in self.jobs.values():
+                if job.owns(int(dut.awaddr.value)):
+                    job.last_offer = self.cycle
         if int(dut.awvalid.value) and awready:
             ident = int(dut.awid.value)
             address = int(dut.awaddr.value)
@@ -270,6 +278,10 @@ class Bench:
                             self.id0_bytes.add(target)
             response = RESP_SLVERR if address in self.error_addresses else RESP_OKAY
             delay = self.cycle + random.randint(3, 40)
+            for job in self.jobs.values():
+                if ident == 0 and job.owns(address) and job.response_delay \
+                        and response == RESP_OKAY:
+                    delay = self.cycle + job.response_delay
             queue = self.b_pending[ident]
             ready_at = max(delay, queue[-1][0] + 1) if queue else delay
             queue.append((ready_at, response, address))
@@ -288,6 +300,8 @@ class Bench:
                     for job in self.jobs.values():
                         if job.owns(address):
                             job.open_bursts -= 1
+                            if response != RESP_OKAY and job.error_taken is None:
+                                job.error_taken = self.cycle
 
         if int(dut.write_beat.value):
             self.write_beats += 1
@@ -392,6 +406,8 @@ class Bench:
         self.finished.append(job)
         if job.late_kill:
             self.dut.job_kill.value = int(self.dut.job_kill.value) & ~(1 << job.job_id)
+            return
+        if job.stopped:
             return
         expected_data = 0 if job.killed else job.masked
         if data != expected_data:
@@ -702,6 +718,47 @@ async def finalize_record_contention(dut):
         bench.fail(f"jobs without a checked event: {unchecked}")
     assert not bench.errors, "\n".join(bench.errors)
     log(f"{len(jobs)} jobs and {len(record.sent)} record bursts match after {bench.cycle} cycles")
+
+
+@cocotb.test()
+async def finalize_write_error_stop(dut):
+    """A job whose first output burst gets an error response stops offering its later bursts,
+    ends with a bus error once its accepted bursts are answered, and the job after it is written
+    in full."""
+    random.seed(int(os.environ.get("SK_SEED", "11")) + 3)
+    lanes = int(dut.LANES.value)
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    bench = Bench(dut, lanes, max_head_dim)
+    await bench.start()
+    await bench.tick(3)
+
+    # Fail the first output burst and hold the other responses back
+    failing = Job(0, 64, max_head_dim, bus_error=True)
+    failing.stopped = True
+    failing.response_delay = 400
+    following = Job(1, 64, max_head_dim)
+    await bench.run_job(0, failing)
+    await bench.run_job(1, following)
+    await bench.wait_for(lambda: failing.error_taken is not None, "error response of job 0")
+    log(f"job 0: error response taken at cycle {failing.error_taken}, "
+        f"{failing.aw_count} output bursts accepted so far")
+
+    # Check the bursts after the error and the two events
+    await bench.wait_for(lambda: not bench.jobs, "every output event", 100000)
+    await bench.tick(20)
+    late = failing.last_offer - failing.error_taken
+    if late > 64:
+        bench.fail(f"job 0: output burst offered {late} cycles after its error response")
+    out_bytes = 2 * failing.rows * failing.head_dim
+    written = sum(1 for address in bench.id0_bytes
+                  if failing.out_addr <= address < failing.out_addr + out_bytes)
+    if written >= out_bytes:
+        bench.fail(f"job 0: wrote all {written} output bytes after its error response")
+    if not (failing.checked and following.checked):
+        bench.fail("a job ended without a checked event")
+    assert not bench.errors, "\n".join(bench.errors)
+    log(f"job 0: last offer {late} cycles after the error, {failing.aw_count} bursts and "
+        f"{written} of {out_bytes} bytes written, job 1 matches the model")
 
 
 # pytest entry
