@@ -39,7 +39,7 @@ Release 1.0 is the RTL of f9fb424. The release checks below ran on f9fb424, exce
 The commits after release 1.0 add top-level cases that drive operations into each other at the ports (`doc/verification.rst`, Cases where operations meet) and a hostile profile of the random mix. They found two design faults, both fixed in RTL with a unit or top-level case and a mutant row that puts the fault back:
 
 - A job whose Q or new-row read came back with an error still issued the control reads it had already handed to the read channel, up to three bursts and 480 cycles later. The channel now drops a cancelled context's requests that have not reached AR (`test_bus_errors.py`, `query_and_new_row_errors`, mutant row 127).
-- A job whose output or LSE write came back with an error still wrote the rest of its output. Finalize now stops offering the job's bursts once one of its own writes fails (`test_bus_errors.py`, `output_and_lse_write_errors`, mutant row 128).
+- A job whose output or LSE write came back with an error still wrote the rest of its output. Finalize now stops offering the job's bursts once one of its own writes fails (`test_bus_errors.py`, `output_and_lse_write_errors`, the finalize unit case `finalize_write_error_stop`, mutant row 128).
 
 Two checkers stopped runs at the limits of the fields and were fixed: the page decoder checker formed the end of the last logical block (2^32) in 32 bits, and two finalize checkers compared wrapping 16-bit counts. Release 1.1, with every release check on one commit that holds these fixes, has not been made (see Known issues).
 
