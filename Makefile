@@ -322,7 +322,8 @@ layout:
 # Gate-level simulation of the synthesized top, outside CI
 # GLS_NETLIST defaults to the netlist that make synth writes for the smallest build. GLS_STEPS
 # takes reset (X from reset on the cone of the control outputs) and test (one top-level case,
-# on that cone or on the whole netlist). GLS_RAM_RANDOM=1 starts the case with random RAM words.
+# on that cone or on the whole netlist). GLS_RAM_RANDOM=1 starts the case with random RAM words,
+# and GLS_FLOP_RANDOM=1 with random flop states (dv/gls/sk_gls_flops.v in place of the platform flops).
 GLS_NETLIST ?= $(SYNTH_BUILD)/sk_top_LANES64_MAX_HEAD_DIM64_MAX_BURSTS1_BTC_ENTRIES16/results/asap7/sk_top/base/1_2_yosys.v
 GLS_BUILD ?= small
 GLS_DIR ?= $(BUILD)/gls
@@ -331,13 +332,14 @@ GLS_CASE ?= test_registers.access_in_first_cycle_after_reset
 GLS_CASE_NETLIST ?= cone
 GLS_MEMORY_LIMIT ?= 6
 GLS_RAM_RANDOM ?=
+GLS_FLOP_RANDOM ?=
 
 gls:
 	@test -n "$${FLOW_HOME:-}" || { echo "gls: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
 	@test -f "$(GLS_NETLIST)" || { echo "gls: netlist $(GLS_NETLIST) not found, run make synth first"; exit 1; }
 	$(PYTHON) dv/gls/run_gls.py --netlist $(GLS_NETLIST) --build $(GLS_BUILD) --out $(GLS_DIR) \
 	  --steps "$(GLS_STEPS)" --case $(GLS_CASE) --case-netlist $(GLS_CASE_NETLIST) --memory-limit $(GLS_MEMORY_LIMIT) \
-	  $(if $(GLS_RAM_RANDOM),--ram-random)
+	  $(if $(GLS_RAM_RANDOM),--ram-random) $(if $(GLS_FLOP_RANDOM),--flop-random)
 
 # Release sign-off outside CI: each design of PNR_DESIGNS laid out to the end, then the
 # smallest build synthesized (reused when its sources are unchanged) and simulated at gate level.

@@ -1252,6 +1252,10 @@ The runner passes ``+sk_x_start=1``, so that ``TopEnv`` holds the AXI handshake 
 
 ``GLS_CASE`` and ``GLS_CASE_NETLIST=full`` run another case on the whole netlist, for example ``test_attention_smoke.decode_and_masked_rows``, which needs every data output. At the 9 kB per cell of the cone its compile would need about 16 GB, and ``GLS_MEMORY_LIMIT`` stops it on a 24 GB machine shared with other runs. Verilator cannot take the netlist either, because the platform models its flops with UDP tables, and the replacement models of the flow cover only ``DFFHQNx1`` to ``DFFHQNx3`` while the netlist uses ``DFFHQx4``.
 
+In the case every flop and RAM word starts at X, as in the reset step. ``GLS_RAM_RANDOM=1`` fills every RAM word with a random word at time 0 instead. ``GLS_FLOP_RANDOM=1`` compiles the netlist with ``dv/gls/sk_gls_flops.v`` in place of the plain flops of the platform (``DFFHQNx1`` to ``DFFHQNx3``, ``DFFHQx4``, ``DFFLQNx1`` to ``DFFLQNx3`` and ``DFFLQx4``), so that every flop starts at a random bit, as in silicon and in the RTL simulations. These models do not sample the clock edge at time 0, where the clock leaves X. The reset step always keeps the platform models, because it must show that reset alone clears the control outputs.
+
+You should set ``GLS_FLOP_RANDOM=1`` for a case on the whole netlist. A flop without reset can stay at X after the design loads it, because synthesis folds the load enable into the logic of D, and D can then be a function of both Q and its inverse that the cell models evaluate to X while Q is X. The burst address of ``sk_kv_fetch_issue`` (``address``, the ``ar_addr`` flops of the netlist) is an example. In ``decode_bf16_and_compressed`` its bits 29, 51 and 56 kept X through their first load in ``ISSUE_ADDRESS``, and the memory model failed on the first KV burst of plane 0 with X on ``axi_r0_araddr``. The RTL puts ``address`` on AR only in ``ISSUE_BURST``, which is entered only from that load, so its start value does not matter.
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 

@@ -36,6 +36,7 @@ CONTROL_OUTPUTS = (
     "irq",
 )
 MACRO_MODELS = GLS_DIR / "sk_gls_macros.v"
+FLOP_MODELS = GLS_DIR / "sk_gls_flops.v"
 RESET_BENCH = GLS_DIR / "sk_gls_reset_tb.v"
 CLOCK_PERIOD_PS = 2778
 TIMESCALE = ("1ns", "1ps")
@@ -64,6 +65,33 @@ def cell_models():
     if missing:
         raise GlsError(f"cell models missing: {', '.join(missing)}")
     return paths
+
+
+def random_flop_models(out):
+    """The cell models with the plain flops swapped for the random-start models of FLOP_MODELS."""
+    replaced = set(re.findall(r"^module\s+(\w+)", FLOP_MODELS.read_text(), re.MULTILINE))
+    cell = re.compile(r"^`celldefine\s*\nmodule\s+(\w+)\b.*?^endmodule\s*\n`endcelldefine\s*\n", re.S | re.M)
+    removed = set()
+
+    def keep(found):
+        if found.group(1) in replaced:
+            removed.add(found.group(1))
+            return ""
+        return found.group(0)
+
+    # Write a copy of every cell file that loses a flop
+    paths = []
+    for path in cell_models():
+        text = path.read_text()
+        kept = cell.sub(keep, text)
+        if kept != text:
+            path = out / path.name
+            path.write_text(kept)
+        paths.append(path)
+    if removed != replaced:
+        raise GlsError(f"no platform model to replace for {', '.join(sorted(replaced - removed))}")
+    log(f"flops start at random values, with {FLOP_MODELS.name} for {', '.join(sorted(replaced))}")
+    return [*paths, FLOP_MODELS]
 
 
 def check_netlist(netlist):
@@ -223,7 +251,7 @@ def run_reset(vvp, out, config, reset_cycles, check_cycles, limit):
     return peak
 
 
-def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit, ram_random=False):
+def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit, ram_random=False, flop_random=False):
     """Run one top-level cocotb case on the netlist in Icarus; the expected values come from the reference model."""
     import cocotb_tools.runner as cocotb_runner
     from cocotb_tools.check_results import get_results
@@ -238,7 +266,7 @@ def run_test(netlist, out, config, test_module, testcase, seed, timeout, limit, 
             return ["timeout", "--kill-after=30", str(timeout), "/usr/bin/time", "-f", "%M", "-o", str(memory_file)]
 
     runner = TimedIcarus()
-    sources = [netlist, MACRO_MODELS, *cell_models()]
+    sources = [netlist, MACRO_MODELS, *(random_flop_models(out) if flop_random else cell_models())]
     build_dir = out / "icarus"
     log(f"compiling sk_top from {netlist} for cocotb into {build_dir}")
     started = time.monotonic()
@@ -358,6 +386,7 @@ def main():
     parser.add_argument("--timeout", default=5400, type=int, help="seconds of the top-level case")
     parser.add_argument("--memory-limit", default=6.0, type=float, help="GB a simulator may use")
     parser.add_argument("--ram-random", action="store_true", help="start the case with random RAM words instead of X")
+    parser.add_argument("--flop-random", action="store_true", help="start the case with random flop states instead of X")
     args = parser.parse_args()
 
     for tool in ("iverilog", "vvp"):
@@ -387,7 +416,7 @@ def main():
             test_module, _, testcase = args.case.partition(".")
             if args.case_netlist == "cone":
                 cone = cone or control_cone(netlist, out, limit)
-            peaks.append(run_test(cone if args.case_netlist == "cone" else netlist, out, config, test_module, testcase, args.seed, args.timeout, limit, args.ram_random))
+            peaks.append(run_test(cone if args.case_netlist == "cone" else netlist, out, config, test_module, testcase, args.seed, args.timeout, limit, args.ram_random, args.flop_random))
     except GlsError as error:
         print(f"gls: FAILED, {error}", flush=True)
         raise SystemExit(1) from None
