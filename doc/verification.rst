@@ -1279,6 +1279,11 @@ The netlist is that of ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 M
      - failed. The reset check passed as above. The case did not run, because the runner stopped Icarus at 6.1 GB, 76 s into its compile of the whole netlist.
      - 717 s
      - 6.1 GB (stopped)
+   * - ``make gls GLS_STEPS=test GLS_CASE=test_gate_level.decode_bf16_and_compressed GLS_CASE_NETLIST=full GLS_MEMORY_LIMIT=20 GLS_FLOP_RANDOM=1``
+     - d142b5d
+     - passed on the whole netlist of the RTL of 66ac9bf in 1,541 cycles. The record and the bus memory matched the model. Without ``GLS_FLOP_RANDOM=1`` the case fails at cycle 533 with X on bits 29, 51 and 56 of ``axi_r0_araddr``.
+     - 778 s (155 s compile, 619 s case at 2.5 cycles/s)
+     - 14.64 GB (compile), 6.37 GB (case)
    * - ``python3 -m pytest dv/tests/test_registers.py -k "access_in_first_cycle_after_reset and small"``
      - 700368c
      - passed on the RTL in 501 cycles
