@@ -167,7 +167,7 @@ The FP32 adder cell `sk_fp32_add` also has a finished layout (e999d31, every che
 
 ### Gate-level simulation
 
-`make gls` on the netlist of `make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'` (RTL of f9fb424) passed on f0babe7 (2026-12-21, 783 s, 5.4 GB at its peak). Icarus needs about 16 GB for the whole netlist of 1,754,667 cells, so both checks run on the part that drives the control outputs and PRDATA (595,174 cells and 34 macros, every cell kept unchanged). With every flop and RAM word at X and `rst_n` low for 1 or 16 cycles, every AXI VALID and READY, PREADY, PSLVERR and `irq` was known from the first cycle after reset, and the registers read their reset values. `test_registers.py` (`access_in_first_cycle_after_reset`) passed on the netlist in 501 cycles. A decode case on the whole netlist has not run (see Known issues).
+`make gls` on the netlist of `make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'` (RTL of f9fb424) passed on f0babe7 (2026-12-21, 783 s, 5.4 GB at its peak). Icarus needs about 16 GB for the whole netlist of 1,754,667 cells, so both checks run on the part that drives the control outputs and PRDATA (595,174 cells and 34 macros, every cell kept unchanged). With every flop and RAM word at X and `rst_n` low for 1 or 16 cycles, every AXI VALID and READY, PREADY, PSLVERR and `irq` was known from the first cycle after reset, and the registers read their reset values. `test_registers.py` (`access_in_first_cycle_after_reset`) passed on the netlist in 501 cycles. A decode job has also run on the whole netlist of the smallest build, synthesized again from the RTL of f9fb424 (at 66ac9bf, with the same figures). `make gls GLS_STEPS=test GLS_CASE=test_gate_level.decode_bf16_and_compressed GLS_CASE_NETLIST=full GLS_MEMORY_LIMIT=20 GLS_FLOP_RANDOM=1` passed on 79fac64 (2026-12-21): one decode step over a BF16, a compressed and a partly filled BF16 block read both ports and wrote its output rows, LSE and record in 1,541 cycles (619 s, 14.6 GB at its peak in Icarus), and the record and the whole bus memory matched the model. `GLS_FLOP_RANDOM=1` starts every plain flop at a random bit, as in silicon and in the RTL simulations. Without it the case stops at cycle 533 with X on three ARADDR bits, because synthesis folded the load enable of the burst address flops (no reset) into their D logic, which the cell models keep at X while Q is X. The RTL puts that address on AR only after loading it, so its start value does not matter (`doc/verification.rst`, Top-level case).
 
 ### Release checks
 
@@ -207,7 +207,7 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - Layout sign-off is incomplete. `make pnr` lays out `sk_regs` only, and its steps (`make layout`, `make synth` of the smallest build and `make gls`) ran one by one, not as one `make pnr`. The `sk_regs` finish report lists nine max-slew violations of at most 9.7 ps on one net, which `syn/layout_report.py` does not check. `sk_top` (3.5 million cells at the default build, 1.75 million at the smallest) and the other units (2 to 47 times the cells of `sk_regs`) were not laid out, because their detailed routing would take tens to hundreds of CPU hours on this flow (`doc/synthesis.rst`, What was not laid out). The clock target is therefore met only before placement.
 - Hold at BC misses before placement by 1.3 to 22.3 ps in `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` and in `sk_top` at both builds, on paths from a flop or an input straight into macro write data. Only a layout with hold repair can close them, and none of these designs was laid out.
 - `make synth` of the default `sk_top` ran on 727dd84 and was not repeated on f9fb424, because it needs about 15 GB for STA and could not share the machine with the other release checks. The 120 source files and 4 flow files that it read are byte-identical at f9fb424 (the fingerprints that `syn/run.sh` records were checked against f9fb424), so it synthesized the released RTL.
-- The decode case on the whole smallest netlist (`test_gate_level.py`, `decode_bf16_and_compressed`, 15 GB in Icarus) stops at cycle 533, because the job's first KV read carries X on ARADDR bits 56, 51 and 29. The same happens with every RAM word random at the start, so the X does not come from RAM contents, and its source was not found (`doc/verification.rst`, Gate-level results). No job with KV traffic has completed on gates, and the write-data outputs were not checked there.
+- Gate-level simulation has run one decode job on the whole smallest netlist, and only with flops that start from a random bit rather than X. The netlist is that of the release 1.0 RTL, so the fixes since then have not run on gates.
 - The requirements put coverage in CI, but it runs outside CI (`make coverage`), because the instrumented builds and the suite take over two hours on 8 cores. Its last run is of 0d292bf, before the fetch fixes of 34d2d34 and 727dd84 and the quantizer change of 13a77ea, and it was not repeated on f9fb424 or on the fixes after it, for the time. The cases added after it were checked for their own corners only.
 - Mutant row 80 is shown equivalent only with undefined bits read as zero, because its extra loop pass reads a bit of `present` that does not exist. Rows 90, 94, 119 and 123 are killed only by reset cases that read the flags themselves.
 - Formal limits: the walker's end-to-end version check is bounded at depth 18 and has no simulation twin. The job table's response bound assumes that its neighbours answer within 16, 8 and 4 cycles. The record-slot proof checks a copy of the checker's counting logic, so a change to that logic must be copied into `dv/formal/sk_record_aw_formal.sv`.
