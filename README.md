@@ -32,7 +32,7 @@ Samarkand-PAE is a paged-attention engine for large-language-model inference, wr
 
 ## Release 1.0
 
-Release 1.0 is the RTL of f9fb424. The release checks below ran on f9fb424, except four that ran on other commits, each named in its row: the synthesis of the default `sk_top` (727dd84, whose RTL differs only in bound checkers that synthesis does not read), the layout of `sk_regs` (bdd85a0, which adds its floorplan setting), the gate-level simulation (f0babe7, which adds `make gls`) and `make formal` (in the local `.ci/run` on a4399e1, with the proofs and RTL of f9fb424). The commits after f9fb424 add top-level cases (`test_append_cases.py`, `test_feature_cases.py`, `test_order_cases.py`), `make gls`, `make pnr`, the layout setting and documents, and change no RTL. The added cases passed on the RTL of f9fb424 when they were written, and again in `make test` of the local `.ci/run` on a4399e1. Every feature of the specification is built. The release is signed off in layout for `sk_regs` alone: `sk_top` has been synthesized and timed but not placed and routed, and the per-row error target is missed (see Known issues).
+Release 1.0 is the RTL of f9fb424, and the main branch holds it with the fixes listed below. The release checks below ran on f9fb424, except four that ran on other commits, each named in its row: the synthesis of the default `sk_top` (727dd84, whose RTL differs only in bound checkers that synthesis does not read), the layout of `sk_regs` (bdd85a0, which adds its floorplan setting), the gate-level simulation (f0babe7, which adds `make gls`) and `make formal` (in the local `.ci/run` on a4399e1, with the proofs and RTL of f9fb424). The commits from f9fb424 to 66ac9bf add top-level cases (`test_append_cases.py`, `test_feature_cases.py`, `test_order_cases.py`), `make gls`, `make pnr`, the layout setting and documents, and change no RTL. The RTL changes after 66ac9bf are the fixes under Since release 1.0, and the figures of this section and of Measured results are of the release 1.0 RTL unless they name a later commit. The added cases passed on the RTL of f9fb424 when they were written, and again in `make test` of the local `.ci/run` on a4399e1. Every feature of the specification is built. The release is signed off in layout for `sk_regs` alone: `sk_top` has been synthesized and timed but not placed and routed, and the per-row error target is missed (see Known issues).
 
 ### Since release 1.0
 
