@@ -244,7 +244,7 @@ Global registers:
    * - 0x020
      - IRQ_STATUS
      - W1C
-     - [0] COMPLETION (a record was written), [1] ERROR (a record with a status other than success was written), [7:4] DRAINED (ring q finished its drain)
+     - [0] COMPLETION (a record write ended and CRING_TAIL advanced), [1] ERROR (a record with a status other than success was written, or a record write returned an error response), [7:4] DRAINED (ring q finished its drain)
      - 0
    * - 0x024
      - IRQ_ENABLE
@@ -254,7 +254,7 @@ Global registers:
    * - 0x028
      - ERR_INFO
      - RO
-     - [7:0] status and [9:8] queue of the last record written with a non-success status
+     - [7:0] status and [9:8] queue of the last record that raised ERROR: the record's status, or 8 (record lost) when its write returned an error response. [23:16] the lost record's own status (0 otherwise)
      - 0
    * - 0x02C
      - ERR_TAG
@@ -292,7 +292,7 @@ Descriptor rings, q = 0..3, block at 0x100 + 0x20*q:
    * - +0x0C
      - HEAD
      - RO
-     - [15:0] index of the oldest descriptor not yet dispatched or completed
+     - [15:0] index of the oldest descriptor not yet dispatched or completed (descriptors read ahead are neither)
      - 0
    * - +0x10
      - TAIL
@@ -316,7 +316,13 @@ Descriptor rings, q = 0..3, block at 0x100 + 0x20*q:
      - \
 
 Ring indices wrap at 2^SIZE. Descriptor i is at BASE + 64*i. The ring is empty when HEAD == TAIL; the host must keep at most 2^SIZE - 1 descriptors announced. BASE and SIZE may be changed only while the ring is empty.
-Drain: the tail at the drain request is recorded; descriptors up to it are processed and completed (records written); then PAUSE is set, DRAINING clears and DRAINED[q] is raised. Abort: the tail at the abort request is recorded; every dispatched job of the ring is terminated and completes with status aborted once nothing of it is in flight; every descriptor from HEAD up to the recorded tail is read (for its tag) and completed with status aborted without dispatch (a descriptor that cannot be read completes with bus error). Descriptors announced after the request are processed normally. A dispatched job whose work had all finished when the abort arrived completes with its own status. Copy, compress and invalidate commands already dispatched run to completion and complete with their own status. Descriptors are completed as aborted even while the ring is paused or CTRL.ENABLE is clear. A rejected descriptor (bad descriptor, stale slot) is completed only when it could have been dispatched, so PAUSE and CTRL.ENABLE hold it back. During a drain, nothing beyond the recorded tail is dispatched. A drain requested on a paused ring waits until PAUSE is cleared, also when an abort completes every descriptor up to its tail in the meantime. It then ends at once, sets PAUSE again and raises DRAINED[q], so a descriptor announced after the abort stays held. Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. After reset STATUS.IDLE and every ring's STATUS.EMPTY read 1.
+The engine reads descriptors ahead of dispatch, up to DESC_AHEAD (4) per ring, so that a ring whose turn comes has a checked descriptor ready. It reads only announced descriptors (below TAIL), each exactly once, in ring order, and stops reading ahead while CTRL.ENABLE is clear. BASE and SIZE are taken when a read is issued, so a change made while the ring is empty applies to the next descriptor read. Reading ahead never moves HEAD: HEAD moves by one when the descriptor at HEAD is dispatched, or completed without dispatch (rejected, aborted or unreadable), and every validation check of Validation, the generation check included, is made at dispatch. A descriptor whose read returns an error completes with tag 0 and bus error when it reaches HEAD, and the ring goes on with the next one.
+
+Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. A ring keeps its turn for WEIGHT consecutive dispatches, or until it has no dispatchable head. When every ring has descriptors announced, each ring's share of the dispatches stays within 5 percentage points of its weight over the sum of the weights, also with jobs of a single page.
+
+Drain: the tail at the drain request is recorded; descriptors up to it are processed and completed (records written); then PAUSE is set, DRAINING clears and DRAINED[q] is raised. During a drain, nothing beyond the recorded tail is dispatched, although it may be read ahead. A CTRL write takes its PAUSE bit as written and its DRAIN request in the same cycle. A drain whose ring has PAUSE set, whether PAUSE was written before the drain request, with it or after it, dispatches nothing while PAUSE is set and ends only in a cycle with PAUSE clear, once every descriptor up to its recorded tail has completed. This holds also when an abort completes every descriptor up to its tail in the meantime: the drain then ends as soon as PAUSE is cleared, sets PAUSE again and raises DRAINED[q], so a descriptor announced after the abort stays held.
+
+Abort: the tail at the abort request is recorded; every dispatched job of the ring is terminated and completes with status aborted once nothing of it is in flight; every descriptor from HEAD up to the recorded tail is completed with status aborted without dispatch, with the tag of the descriptor as read (ahead or after the request), and a descriptor that cannot be read completes with bus error. Each of them completes exactly once. Descriptors announced after the request are processed normally. An attention job is terminated when the abort request arrives before the last write response of its outputs, LSE and new rows, also when every write has already been issued, and its record then has status aborted. A job whose last write response came before the abort request completes with its own status. Copy, compress and invalidate commands already dispatched run to completion and complete with their own status. Descriptors are completed as aborted even while the ring is paused or CTRL.ENABLE is clear. A rejected descriptor (bad descriptor, stale slot) is completed only when it could have been dispatched, so PAUSE and CTRL.ENABLE hold it back. After reset STATUS.IDLE and every ring's STATUS.EMPTY read 1.
 
 Completion ring, block at 0x200:
 
@@ -378,10 +384,10 @@ Counters, block at 0x300 (RO, 32-bit wrapping, cleared by reset and by writing 1
      - W beats
    * - 0x310
      - JOBS_DONE
-     - records written
+     - record writes ended, with or without an error response
    * - 0x314
      - JOBS_FAILED
-     - records written with a non-success status
+     - record writes ended with a non-success status in the record or an error response, each counted once
    * - 0x318
      - BTC_HITS
      - block-table cache hits
@@ -455,7 +461,7 @@ Configuration slots, s = 0..7, block at 0x400 + 0x40*s. Offsets 0x00 to 0x18 are
      - [15:0] active generation
      - 0
 
-A commit in cycle t is seen by dispatch from cycle t+1; a dispatch takes the active configuration and generation of one cycle together, so a job never sees a half-committed slot.
+A commit takes effect at the clock edge that ends its APB transfer (the edge that samples PSEL, PENABLE and PREADY high). A dispatch at that edge or earlier uses the old configuration and generation, and a dispatch at a later edge uses the new ones. A dispatch takes the active configuration and generation of one cycle together, so a job never sees a half-committed slot. With the engine otherwise idle, an attention job's Q read is offered on AR of port 0 exactly DISPATCH_TO_Q (TBD) cycles after its dispatch edge, so you can place a commit against a dispatch from the ports.
 
 
 Memory structures
@@ -698,6 +704,9 @@ Status codes
    * - 7
      - bus error
      - a read or write of the job returned an error response, or the descriptor could not be read
+   * - 8
+     - record lost
+     - reported in ERR_INFO only: the write of the record returned an error response
 
 
 Validation
@@ -738,7 +747,7 @@ Frame ``i`` starts at ``KV_BASE + (i << FRAME_SHIFT)``. The K plane starts at th
 Query, output, LSE and new rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Query row ``r = u*G + h`` belongs to query token ``u`` (0 to qtok - 1) and head ``h`` (0 to G - 1) of the group, so a job has ``R = G * qtok`` rows. Query token ``u`` has position ``qpos0 + u``. Row ``r`` of Q is D BF16 values at ``q_addr + 2rD``, and row ``r`` of the output is D BF16 values at ``out_addr + 2rD``. The LSE of row ``r`` is an FP32 value at ``lse_addr + 4r``. New K row ``i`` is D BF16 values at ``new_addr + 2iD``, new V row ``i`` at ``new_addr + 2(new_rows + i)D``, and both belong to position ``qpos0 + i``.
+Query row ``r = u*G + h`` belongs to query token ``u`` (0 to qtok - 1) and head ``h`` (0 to G - 1) of the group, so a job has ``R = G * qtok`` rows. Query token ``u`` has position ``qpos0 + u``. Row ``r`` of Q is D BF16 values at ``q_addr + 2rD``, and row ``r`` of the output is D BF16 values at ``out_addr + 2rD``. The LSE of row ``r`` is an FP32 value at ``lse_addr + 4r``. The engine reads the Q rows of every row 0 to R - 1 of each attention job that passes validation, rows that turn out fully masked and jobs with ``start == end`` included, as the 64-byte lines from q_addr up to ``q_addr + 2RD`` rounded up to a line, and nothing else of that area. New K row ``i`` is D BF16 values at ``new_addr + 2iD``, new V row ``i`` at ``new_addr + 2(new_rows + i)D``, and both belong to position ``qpos0 + i``.
 
 Page formats
 ------------
@@ -806,7 +815,9 @@ Copy writes k_lines lines of the source frame's K plane and v_lines lines of its
 Failed and aborted jobs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every descriptor completes exactly once, with one record. The cycles field counts from dispatch until the completion writer hands the record to the write master, which happens only after every write of the job has its write response. A record that then waits behind other clients' bursts for the AXI write channel does not count that wait, because the record's data is fixed when it is handed over. When a job meets several errors, its status is that of the first one detected, and which one that is depends on timing. A descriptor that cannot be read completes with tag 0 and bus error. A record write that returns an error still advances CRING_TAIL. A compress command that falls back to raw planes reports result_format 0 and k_lines and v_lines equal to the raw plane length (2PD/64). A failed or aborted attention job stops issuing reads and writes. A read or write of the job whose address has not been accepted on AR or AW when the engine learns of the failure (an error response, a decode error, an invalid translation or the abort) is never issued, and only the bursts whose address handshake has completed return their data or responses. The engine learns of an error response within a few cycles of taking it, and the top-level cases allow 64 cycles. Its output and LSE buffers hold unspecified data (some rows may have been written). Its new rows may or may not have been written to their pages; you must treat them as not appended and run the step again. Its record is written only when none of its data reads (K and V bursts, new rows) and none of its writes is in flight. A block-table line read or a Q read issued for it may still return after the record, and is discarded. Other jobs, including the other context's job, are never affected.
+Every descriptor completes exactly once, with one record. The cycles field counts from dispatch until the completion writer hands the record to the write master, which happens only after every write of the job has its write response. A record that then waits behind other clients' bursts for the AXI write channel does not count that wait, because the record's data is fixed when it is handed over. When a job meets several errors, its status is that of the first one detected, and which one that is depends on timing. A descriptor that cannot be read completes with tag 0 and bus error. A record write that returns an error response still advances CRING_TAIL, counts once in JOBS_DONE and once in JOBS_FAILED, raises COMPLETION and ERROR, and sets ERR_INFO to status 8 (record lost) with the record's queue and its own status, and ERR_TAG to its tag, so that you can find the ring slot that holds no valid record. A compress command that falls back to raw planes reports result_format 0 and k_lines and v_lines equal to the raw plane length (2PD/64). A failed or aborted attention job stops issuing reads and writes. A read or write of the job whose address has not been accepted on AR or AW when the engine learns of the failure (an error response, a decode error, an invalid translation or the abort) is never issued, and only the bursts whose address handshake has completed return their data or responses. The engine learns of an error response within a few cycles of taking it, and the top-level cases allow 64 cycles. Its output and LSE buffers hold unspecified data (some rows may have been written). Its new rows may or may not have been written to their pages; you must treat them as not appended and run the step again. Its record is written only when none of its data reads (K and V bursts, new rows) and none of its writes is in flight. A block-table line read or a Q read issued for it may still return after the record, and is discarded. Other jobs, including the other context's job, are never affected.
+
+A copy or compress command fails only with bus error, and stops by the same rule: once the engine learns of an error response to one of its reads or writes, no read or write of the command whose address has not been accepted is issued, and its record is written only when none of its reads and writes is in flight. The destination frame then holds unspecified data.
 
 Ordering
 --------
@@ -821,7 +832,11 @@ Ordering
    * - Completion after data
      - A record is written only after every write of its job (outputs, LSE, appended rows, copy output) has its write response. The COMPLETION interrupt is raised after the record's own write response.
    * - Abort against bursts in flight
-     - An aborted job issues nothing more. Its bursts already issued complete on the bus (a write burst whose address was issued gets all its data beats); returning read data is discarded. Its record follows the last response.
+     - An aborted job issues nothing more. Its bursts already issued complete on the bus (a write burst whose address was issued gets all its data beats); returning read data is discarded. Its record follows the last response, with status aborted also when only write responses were outstanding at the abort.
+   * - Error response against a running copy or compress
+     - The command issues no read or write whose address had not been accepted when the engine learned of the error. Its record follows the last response of what was issued.
+   * - Record write against an error response
+     - CRING_TAIL advances, COMPLETION and ERROR are raised, and ERR_INFO and ERR_TAG name the lost record (status 8).
    * - Invalidation against lookups, walks and held translations
      - See Translation and the invalidation fence. Once an invalidation's record is written, no transaction issued by the engine uses a translation older than the invalidation.
    * - Slot commit against dispatch
