@@ -8,7 +8,7 @@ from ref_fp64 import TARGET_LSE_ERROR, TARGET_ROW_ERROR, AttentionResult, accura
 from sk_tb.axi_mem import WritePortConfig
 from sk_tb.bench import Bench, figure, targets_apply
 from sk_tb.env import TopEnv, streaming_read_config
-from sk_tb.host import CTRL_ENABLE, REG_CTRL, SlotConfig, frame_shift_for, to_bf16_bits
+from sk_tb.host import CTRL_ENABLE, REG_CTRL, SlotConfig, Status, frame_shift_for, to_bf16_bits
 from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 UTILIZATION_TARGET = 0.85
@@ -18,7 +18,6 @@ OTHER_BUILD_CONTEXT = 256
 # Distance bound to the FP64 result rounded to BF16, from the arithmetic specification
 ENGINE_BOUND = 2.0**-7
 
-ACCURACY_HEAD_DIMS = (64, 128, 256)
 ACCURACY_GROUP = 16
 ACCURACY_QUERY_TOKENS = 4
 ACCURACY_ROWS = 1024
@@ -112,45 +111,57 @@ def ulp_violations(out, ref):
     return np.flatnonzero((np.abs(out - rounded) > unit[:, None]).any(axis=1))
 
 
-@cocotb.test()
-async def accuracy_against_fp64(dut):
+async def accuracy_run(dut, head_dim):
+    """Gaussian and outlier-channel jobs at one head dimension, measured against FP64 attention."""
     env = await TopEnv(dut).start()
     bench = Bench(env, frame_shift=frame_shift_for([SlotConfig(head_dim=256, page=16)]))
     await bench.setup()
-    rng = np.random.default_rng(72)
-    head_dims = sorted({head_dim_for_build(head_dim) for head_dim in ACCURACY_HEAD_DIMS})
+    rng = np.random.default_rng(72 + head_dim)
+    config = SlotConfig(head_dim=head_dim, group=ACCURACY_GROUP, page=16)
+    await bench.program_slot(0, config)
+
+    # Check the rejection of a head dimension this build does not hold
+    if head_dim > plusarg_int("sk_max_head_dim", 256):
+        seq = bench.host.new_sequence(0, config)
+        bench.host.fill_random(seq, ACCURACY_CONTEXT, rng)
+        q_bits = to_bf16_bits(rng.standard_normal((ACCURACY_GROUP, head_dim)))
+        job = await bench.submit(0, bench.host.attention_job(seq, 0, q_bits, 0, ACCURACY_CONTEXT, ACCURACY_CONTEXT - 1), label=f"D={head_dim} job on a smaller build")
+        bench.expect_status(job, Status.BAD_DESCRIPTOR)
+        await bench.wait()
+        bench.check()
+        bench.log.info("D=%d is above this build's MAX_HEAD_DIM, and the job completed with bad descriptor", head_dim)
+        await env.finish()
+        return
+
     rows_per_job = ACCURACY_GROUP * ACCURACY_QUERY_TOKENS
     rows = ACCURACY_ROWS if targets_apply(bench.build) else ACCURACY_ROWS_OTHER_BUILDS
     jobs_per_case = rows // rows_per_job
     cases = []
 
-    # Submit every job of every head dimension and data kind
-    for slot, head_dim in enumerate(head_dims):
-        config = SlotConfig(head_dim=head_dim, group=ACCURACY_GROUP, page=16)
-        await bench.program_slot(slot, config)
-        for data in ("gaussian", "outlier"):
-            entries = []
-            for number in range(jobs_per_case):
-                seq = bench.host.new_sequence(len(cases) * jobs_per_case + number, config)
-                q = rng.standard_normal((rows_per_job, head_dim))
-                if data == "gaussian":
-                    bench.host.fill_random(seq, ACCURACY_CONTEXT, rng)
-                else:
-                    fill_outlier(bench, seq, ACCURACY_CONTEXT, rng)
-                    q[:, OUTLIER_CHANNEL] *= OUTLIER_QK
-                q_bits = to_bf16_bits(q)
-                descriptor = bench.host.attention_job(seq, slot, q_bits, 0, ACCURACY_CONTEXT, ACCURACY_QPOS0)
-                job = await bench.submit((len(cases) + number) % 4, descriptor, label=f"D={head_dim} {data} job {number}")
-                entries.append((job, seq, q_bits))
-            cases.append((head_dim, data, config, entries))
-        bench.log.info("submitted %d jobs of %d rows at D=%d", 2 * jobs_per_case, rows_per_job, head_dim)
+    # Submit every job of both data kinds
+    for data in ("gaussian", "outlier"):
+        entries = []
+        for number in range(jobs_per_case):
+            seq = bench.host.new_sequence(len(cases) * jobs_per_case + number, config)
+            q = rng.standard_normal((rows_per_job, head_dim))
+            if data == "gaussian":
+                bench.host.fill_random(seq, ACCURACY_CONTEXT, rng)
+            else:
+                fill_outlier(bench, seq, ACCURACY_CONTEXT, rng)
+                q[:, OUTLIER_CHANNEL] *= OUTLIER_QK
+            q_bits = to_bf16_bits(q)
+            descriptor = bench.host.attention_job(seq, 0, q_bits, 0, ACCURACY_CONTEXT, ACCURACY_QPOS0)
+            job = await bench.submit((len(cases) + number) % 4, descriptor, label=f"D={head_dim} {data} job {number}")
+            entries.append((job, seq, q_bits))
+        cases.append((data, entries))
+    bench.log.info("submitted %d jobs of %d rows at D=%d", 2 * jobs_per_case, rows_per_job, head_dim)
     await bench.wait()
     bench.check()
 
     # Measure the engine and the rounded FP64 result against FP64 attention on the same inputs
     failures = []
     row_misses = []
-    for head_dim, data, config, entries in cases:
+    for data, entries in cases:
         outs, lses, refs = [], [], []
         for job, seq, q_bits in entries:
             out, lse = bench.host.job_outputs(job.descriptor, rows_per_job, head_dim)
@@ -187,6 +198,21 @@ async def accuracy_against_fp64(dut):
         bench.log.info("the accuracy targets belong to the default build, so this build's figures are reported only")
     assert not failures, "; ".join(failures + row_misses)
     assert not row_misses, f"{ROW_TARGET_ONLY}: " + "; ".join(row_misses)
+
+
+@cocotb.test()
+async def accuracy_d64(dut):
+    await accuracy_run(dut, 64)
+
+
+@cocotb.test()
+async def accuracy_d128(dut):
+    await accuracy_run(dut, 128)
+
+
+@cocotb.test()
+async def accuracy_d256(dut):
+    await accuracy_run(dut, 256)
 
 
 @pytest.mark.sim
