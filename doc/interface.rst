@@ -259,7 +259,12 @@ Global registers:
    * - 0x02C
      - ERR_TAG
      - RO
-     - [15:0] tag of that record
+     - [15:0] tag and [31:16] ring_index of that record
+     - 0
+   * - 0x030
+     - ERR_SLOT
+     - RO
+     - [15:0] completion-ring index of the last lost record (the slot that holds no valid record)
      - 0
 
 ``irq`` is high while (IRQ_STATUS & IRQ_ENABLE) != 0.
@@ -316,13 +321,13 @@ Descriptor rings, q = 0..3, block at 0x100 + 0x20*q:
      - \
 
 Ring indices wrap at 2^SIZE. Descriptor i is at BASE + 64*i. The ring is empty when HEAD == TAIL; the host must keep at most 2^SIZE - 1 descriptors announced. BASE and SIZE may be changed only while the ring is empty.
-The engine reads descriptors ahead of dispatch, up to DESC_AHEAD (4) per ring, so that a ring whose turn comes has a checked descriptor ready. It reads only announced descriptors (below TAIL), each exactly once, in ring order, and stops reading ahead while CTRL.ENABLE is clear. BASE and SIZE are taken when a read is issued, so a change made while the ring is empty applies to the next descriptor read. Reading ahead never moves HEAD: HEAD moves by one when the descriptor at HEAD is dispatched, or completed without dispatch (rejected, aborted or unreadable), and every validation check of Validation, the generation check included, is made at dispatch. A descriptor whose read returns an error completes with tag 0 and bus error when it reaches HEAD, and the ring goes on with the next one.
+The engine reads descriptors ahead of dispatch, so that a ring whose turn comes has a checked descriptor ready. A ring holds at most DESC_AHEAD (4) descriptors that are read or being read and not yet dispatched or completed, the one at HEAD included. It reads only announced descriptors (from HEAD up to TAIL, modulo the ring size), each exactly once, in ring order. It stops reading ahead while CTRL.ENABLE is clear, except for the descriptors that an abort must complete. BASE and SIZE are taken when a read is issued, so a change made while the ring is empty applies to the next descriptor read. HEAD and TAIL are compared and used modulo 2^SIZE, so a ring that is empty stays empty after a SIZE change, and its next descriptor is read at index HEAD mod 2^SIZE. Reading ahead never moves HEAD: HEAD moves by one when the descriptor at HEAD is dispatched, or completed without dispatch (rejected, aborted or unreadable), and every validation check of Validation, the generation check included, is made at dispatch. A descriptor whose read returns an error completes with tag 0 and bus error when it reaches HEAD, and the ring goes on with the next one.
 
-Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. A ring keeps its turn for WEIGHT consecutive dispatches, or until it has no dispatchable head. When every ring has descriptors announced, each ring's share of the dispatches stays within 5 percentage points of its weight over the sum of the weights, also with jobs of a single page.
+Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. A ring keeps its turn for WEIGHT consecutive dispatches, or until it has no dispatchable head. A descriptor completed at HEAD without dispatch (rejected, aborted or unreadable) counts as one of these dispatches. When every ring has independent attention descriptors announced (valid, with no new rows on a sequence, layer and KV head that another job has in flight), each ring's share of the dispatches stays within 5 percentage points of its weight over the sum of the weights, also with jobs of a single page.
 
-Drain: the tail at the drain request is recorded; descriptors up to it are processed and completed (records written); then PAUSE is set, DRAINING clears and DRAINED[q] is raised. During a drain, nothing beyond the recorded tail is dispatched, although it may be read ahead. A CTRL write takes its PAUSE bit as written and its DRAIN request in the same cycle. A drain whose ring has PAUSE set, whether PAUSE was written before the drain request, with it or after it, dispatches nothing while PAUSE is set and ends only in a cycle with PAUSE clear, once every descriptor up to its recorded tail has completed. This holds also when an abort completes every descriptor up to its tail in the meantime: the drain then ends as soon as PAUSE is cleared, sets PAUSE again and raises DRAINED[q], so a descriptor announced after the abort stays held.
+Drain: the tail at the drain request is recorded; descriptors up to it are processed and completed (records written); then PAUSE is set, DRAINING clears and DRAINED[q] is raised. During a drain, nothing beyond the recorded tail is dispatched, although it may be read ahead. A CTRL write takes its PAUSE bit as written and its DRAIN request in the same cycle. The end of a drain sets PAUSE even when a CTRL write clears it in the same cycle. A drain whose ring has PAUSE set, whether PAUSE was written before the drain request, with it or after it, dispatches nothing while PAUSE is set and ends only in a cycle with PAUSE clear, once every descriptor up to its recorded tail has completed. This holds also when an abort completes every descriptor up to its tail in the meantime: the drain then ends as soon as PAUSE is cleared, sets PAUSE again and raises DRAINED[q], so a descriptor announced after the abort stays held.
 
-Abort: the tail at the abort request is recorded; every dispatched job of the ring is terminated and completes with status aborted once nothing of it is in flight; every descriptor from HEAD up to the recorded tail is completed with status aborted without dispatch, with the tag of the descriptor as read (ahead or after the request), and a descriptor that cannot be read completes with bus error. Each of them completes exactly once. Descriptors announced after the request are processed normally. An attention job is terminated when the abort request arrives before the last write response of its outputs, LSE and new rows, also when every write has already been issued, and its record then has status aborted. A job whose last write response came before the abort request completes with its own status. Copy, compress and invalidate commands already dispatched run to completion and complete with their own status. Descriptors are completed as aborted even while the ring is paused or CTRL.ENABLE is clear. A rejected descriptor (bad descriptor, stale slot) is completed only when it could have been dispatched, so PAUSE and CTRL.ENABLE hold it back. After reset STATUS.IDLE and every ring's STATUS.EMPTY read 1.
+Abort: the tail at the abort request is recorded; every dispatched job of the ring is terminated and completes with status aborted once nothing of it is in flight; every descriptor from HEAD up to the recorded tail is completed with status aborted without dispatch, with the tag of the descriptor as read (ahead or after the request), and a descriptor that cannot be read completes with bus error. Each of them completes exactly once. Descriptors announced after the request are processed normally. An attention job is terminated when the abort request arrives before the last write response of its outputs, LSE and new rows, also when every write has already been issued, and its record then has status aborted. A job whose last write response came at least 16 cycles before the abort request completes with its own status, and within those 16 cycles either status can be reported. A job that has already failed keeps its own status. The abort request arrives at the clock edge that ends its APB transfer. Copy, compress and invalidate commands dispatched at that edge or earlier run to completion and complete with their own status. Descriptors are completed as aborted even while the ring is paused or CTRL.ENABLE is clear. A rejected descriptor (bad descriptor, stale slot) is completed only when it could have been dispatched, so PAUSE and CTRL.ENABLE hold it back. After reset STATUS.IDLE and every ring's STATUS.EMPTY read 1.
 
 Completion ring, block at 0x200:
 
@@ -400,6 +405,9 @@ Counters, block at 0x300 (RO, 32-bit wrapping, cleared by reset and by writing 1
    * - 0x324
      - FENCE_MAX
      - largest FENCE_LAST since the last clear
+   * - 0x328
+     - RECORDS_LOST
+     - record writes ended with an error response
    * - 0x33C
      - COUNTER_CLEAR
      - WO, write 1 to clear every counter
@@ -461,7 +469,7 @@ Configuration slots, s = 0..7, block at 0x400 + 0x40*s. Offsets 0x00 to 0x18 are
      - [15:0] active generation
      - 0
 
-A commit takes effect at the clock edge that ends its APB transfer (the edge that samples PSEL, PENABLE and PREADY high). A dispatch at that edge or earlier uses the old configuration and generation, and a dispatch at a later edge uses the new ones. A dispatch takes the active configuration and generation of one cycle together, so a job never sees a half-committed slot. With the engine otherwise idle, an attention job's Q read is offered on AR of port 0 exactly DISPATCH_TO_Q (TBD) cycles after its dispatch edge, so you can place a commit against a dispatch from the ports.
+A commit takes effect at the clock edge that ends its APB transfer (the edge that samples PSEL, PENABLE and PREADY high). A dispatch at that edge or earlier uses the old configuration and generation, and a dispatch at a later edge uses the new ones. A dispatch takes the active configuration and generation of one cycle together, so a job never sees a half-committed slot. With the engine otherwise idle (a single announced descriptor on an empty engine, no new rows, and the job's block-table line already cached), an attention job's Q read is offered on AR of port 0 exactly DISPATCH_TO_Q (TBD) cycles after its dispatch edge, so you can place a commit against a dispatch from the ports.
 
 
 Memory structures
@@ -747,7 +755,7 @@ Frame ``i`` starts at ``KV_BASE + (i << FRAME_SHIFT)``. The K plane starts at th
 Query, output, LSE and new rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Query row ``r = u*G + h`` belongs to query token ``u`` (0 to qtok - 1) and head ``h`` (0 to G - 1) of the group, so a job has ``R = G * qtok`` rows. Query token ``u`` has position ``qpos0 + u``. Row ``r`` of Q is D BF16 values at ``q_addr + 2rD``, and row ``r`` of the output is D BF16 values at ``out_addr + 2rD``. The LSE of row ``r`` is an FP32 value at ``lse_addr + 4r``. The engine reads the Q rows of every row 0 to R - 1 of each attention job that passes validation, rows that turn out fully masked and jobs with ``start == end`` included, as the 64-byte lines from q_addr up to ``q_addr + 2RD`` rounded up to a line, and nothing else of that area. New K row ``i`` is D BF16 values at ``new_addr + 2iD``, new V row ``i`` at ``new_addr + 2(new_rows + i)D``, and both belong to position ``qpos0 + i``.
+Query row ``r = u*G + h`` belongs to query token ``u`` (0 to qtok - 1) and head ``h`` (0 to G - 1) of the group, so a job has ``R = G * qtok`` rows. Query token ``u`` has position ``qpos0 + u``. Row ``r`` of Q is D BF16 values at ``q_addr + 2rD``, and row ``r`` of the output is D BF16 values at ``out_addr + 2rD``. The LSE of row ``r`` is an FP32 value at ``lse_addr + 4r``. Unless the job fails or is aborted first, the engine reads the Q rows of every row 0 to R - 1 of each attention job that passes validation, rows that turn out fully masked and jobs with ``start == end`` included, as the 64-byte lines from q_addr up to ``q_addr + 2RD`` rounded up to a line, and nothing else of that area. New K row ``i`` is D BF16 values at ``new_addr + 2iD``, new V row ``i`` at ``new_addr + 2(new_rows + i)D``, and both belong to position ``qpos0 + i``.
 
 Page formats
 ------------
@@ -815,9 +823,9 @@ Copy writes k_lines lines of the source frame's K plane and v_lines lines of its
 Failed and aborted jobs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every descriptor completes exactly once, with one record. The cycles field counts from dispatch until the completion writer hands the record to the write master, which happens only after every write of the job has its write response. A record that then waits behind other clients' bursts for the AXI write channel does not count that wait, because the record's data is fixed when it is handed over. When a job meets several errors, its status is that of the first one detected, and which one that is depends on timing. A descriptor that cannot be read completes with tag 0 and bus error. A record write that returns an error response still advances CRING_TAIL, counts once in JOBS_DONE and once in JOBS_FAILED, raises COMPLETION and ERROR, and sets ERR_INFO to status 8 (record lost) with the record's queue and its own status, and ERR_TAG to its tag, so that you can find the ring slot that holds no valid record. A compress command that falls back to raw planes reports result_format 0 and k_lines and v_lines equal to the raw plane length (2PD/64). A failed or aborted attention job stops issuing reads and writes. A read or write of the job whose address has not been accepted on AR or AW when the engine learns of the failure (an error response, a decode error, an invalid translation or the abort) is never issued, and only the bursts whose address handshake has completed return their data or responses. The engine learns of an error response within a few cycles of taking it, and the top-level cases allow 64 cycles. Its output and LSE buffers hold unspecified data (some rows may have been written). Its new rows may or may not have been written to their pages; you must treat them as not appended and run the step again. Its record is written only when none of its data reads (K and V bursts, new rows) and none of its writes is in flight. A block-table line read or a Q read issued for it may still return after the record, and is discarded. Other jobs, including the other context's job, are never affected.
+Every descriptor completes exactly once, with one record. The cycles field counts from dispatch until the completion writer hands the record to the write master, which happens only after every write of the job has its write response. A record that then waits behind other clients' bursts for the AXI write channel does not count that wait, because the record's data is fixed when it is handed over. When a job meets several errors, its status is that of the first one detected, and which one that is depends on timing. A descriptor that cannot be read completes with tag 0 and bus error. A record write that returns an error response still advances CRING_TAIL, counts once in JOBS_DONE and once in JOBS_FAILED, raises COMPLETION and ERROR, counts once in RECORDS_LOST, and sets ERR_INFO to status 8 (record lost) with the record's queue and its own status, ERR_TAG to its tag and ring_index, and ERR_SLOT to the completion-ring index it was written to. That slot holds no valid record, and RECORDS_LOST tells you how many were lost since the last clear. A compress command that falls back to raw planes reports result_format 0 and k_lines and v_lines equal to the raw plane length (2PD/64). A failed or aborted attention job stops issuing reads and writes. A read or write of the job whose address has not been offered on AR or AW (VALID raised) when the engine learns of the failure (an error response, a decode error, an invalid translation or the abort) is never issued. An address already offered stays offered until its handshake, as AXI requires, and only the bursts whose address handshake has completed return their data or responses. The engine learns of an error response within a few cycles of taking it, and the top-level cases allow 64 cycles. Its output and LSE buffers hold unspecified data (some rows may have been written). Its new rows may or may not have been written to their pages; you must treat them as not appended and run the step again. Its record is written only when none of its data reads (K and V bursts, new rows) and none of its writes is in flight. A block-table line read or a Q read issued for it may still return after the record, and is discarded. Other jobs, including the other context's job, are never affected.
 
-A copy or compress command fails only with bus error, and stops by the same rule: once the engine learns of an error response to one of its reads or writes, no read or write of the command whose address has not been accepted is issued, and its record is written only when none of its reads and writes is in flight. The destination frame then holds unspecified data.
+A copy or compress command fails only with bus error, and stops by the same rule: once the engine learns of an error response to one of its reads or writes, no read or write of the command whose address has not been offered is issued (a write burst whose address was offered gets all its data beats), and its record is written only when none of its reads and writes is in flight. The destination frame then holds unspecified data.
 
 Ordering
 --------
@@ -834,13 +842,13 @@ Ordering
    * - Abort against bursts in flight
      - An aborted job issues nothing more. Its bursts already issued complete on the bus (a write burst whose address was issued gets all its data beats); returning read data is discarded. Its record follows the last response, with status aborted also when only write responses were outstanding at the abort.
    * - Error response against a running copy or compress
-     - The command issues no read or write whose address had not been accepted when the engine learned of the error. Its record follows the last response of what was issued.
+     - The command issues no read or write whose address had not been offered when the engine learned of the error. Its record follows the last response of what was issued, and the next command's data never holds beats of the failed one.
    * - Record write against an error response
-     - CRING_TAIL advances, COMPLETION and ERROR are raised, and ERR_INFO and ERR_TAG name the lost record (status 8).
+     - CRING_TAIL advances, COMPLETION and ERROR are raised, ERR_INFO, ERR_TAG and ERR_SLOT name the lost record (status 8), and RECORDS_LOST counts it.
    * - Invalidation against lookups, walks and held translations
      - See Translation and the invalidation fence. Once an invalidation's record is written, no transaction issued by the engine uses a translation older than the invalidation.
    * - Slot commit against dispatch
-     - A dispatch takes the active configuration and generation of one cycle together. A commit in cycle t is seen by dispatches from cycle t+1. A queued job whose generation no longer matches fails with stale slot.
+     - A dispatch takes the active configuration and generation of one cycle together. A commit is seen by dispatches after the edge that ends its APB transfer (see Configuration slots). A queued job whose generation no longer matches fails with stale slot.
    * - Doorbell against prefetch
      - The engine reads descriptor i only after TAIL has passed i. You must write the descriptor to memory, with its write acknowledged, before writing TAIL.
    * - Completion ring full
