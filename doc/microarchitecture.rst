@@ -243,7 +243,7 @@ Finalize and completion
 Register bank
 -------------
 
-``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly, so a dispatch in the cycle after the commit sees the new slot. ``sk_regs_counters`` holds eight 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses) and the last and largest fence latency. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle.
+``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly, so a dispatch in the cycle after the commit sees the new slot. ``sk_regs_counters`` holds nine 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses, lost records) and the last and largest fence latency. ERR_INFO and ERR_TAG take the fields of every record that raises ERROR, and ERR_SLOT takes the completion-ring slot of every lost record. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle.
 
 Queue manager
 -------------
@@ -256,9 +256,11 @@ The checks of a held descriptor take two registered stages. The first registers 
 
 ``sk_queue_dispatch`` runs ``sk_wrr_arb`` over the rings whose head is offered and whose resources are free. It leaves one idle cycle after a grant, which lets the ring checks see the new table entry. Only one attention dispatch is in flight at a time, and a context stays reserved from its grant until the store shows it taken. Commands and invalidations leave through registered ``cmd`` and ``inval`` requests.
 
-The job table holds per entry the kind, the record fields, the completion flags (output, append, copy, invalidation), the sequence key and the context. An entry is complete when its kind's events have arrived. The six event sources are sampled together in each cycle, and within a cycle the earlier source in the order fetch, decoder 0, decoder 1, append, finalize, store wins a first error. Each entry counts its cycles from the grant, which gives the record's cycle count.
+The job table holds per entry the kind, the record fields, the completion flags (output, append, copy, invalidation), the sequence key and the context. An entry is complete when its kind's events have arrived. The six event sources are sampled together in each cycle, and within a cycle the earlier source in the order fetch, decoder 0, decoder 1, append, finalize, store wins a first error. Each entry counts its cycles from the grant, which gives the record's cycle count. The status of an entry is frozen once its record write starts, so the record and the error registers always report the same status.
 
-``sk_queue_record`` picks a complete entry round-robin whenever its AW and W registers are empty and the completion ring is not full. The record goes out as one beat with strobes on the 32-byte half its address selects. Records wait for their B responses in an 8-entry FIFO in issue order. At the B response the entry is freed, the completion tail advances, ``record_written`` pulses and, for a failure or a B error, ``job_failed`` pulses with the status (bus error when only the record write failed).
+An abort request reaches the table at the edge that ends its APB transfer. It kills every attention job of its ring that is not yet complete and sets its status to aborted, unless the job has already failed. A job whose completion events have all arrived keeps its own status. The events trail the last write response on AXI. Finalize sends ``EV_OUTPUT_DONE`` 3 cycles after the last output or LSE response. The append engine sends ``EV_APPEND_DONE`` 7 cycles after the last new-row response when it releases one translation then, and 2 cycles later for each further translation it releases, so at most 13 cycles after it. A job whose last response came within these cycles before the abort is therefore reported aborted, which the 16-cycle window of the interface allows.
+
+``sk_queue_record`` picks a complete entry round-robin whenever its AW and W registers are empty and the completion ring is not full. The record goes out as one beat with strobes on the 32-byte half its address selects. Records wait for their B responses in an 8-entry FIFO in issue order. The entry is read in the cycle of its B response and freed at the end of it. The completion tail advances and ``record_written`` pulses for every response. For a record with a failed status or an error response, ``job_failed`` pulses once with the tag, ring index, queue and status, which is 8 (record lost) for an error response. In that case ``lost_status`` carries the record's own status, and the register bank shows it in ERR_INFO[23:16]. ``record_lost`` then pulses with the completion tail before its advance, which is the slot of the lost record (ERR_SLOT), and counts in RECORDS_LOST.
 
 .. list-table::
    :header-rows: 1

@@ -95,7 +95,8 @@ package sk_pkg;
     ST_INVALID_XLAT = 8'd4,
     ST_FORMAT = 8'd5,
     ST_DECODE = 8'd6,
-    ST_BUS = 8'd7
+    ST_BUS = 8'd7,
+    ST_RECORD_LOST = 8'd8
   } sk_status_e;
 
   // Page formats (block-table entry and slot)

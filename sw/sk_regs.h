@@ -106,6 +106,7 @@
 #define SK_ST_FORMAT          5u
 #define SK_ST_DECODE          6u
 #define SK_ST_BUS             7u
+#define SK_ST_RECORD_LOST     8u
 
 /* Page formats */
 #define SK_FMT_BF16           0u

@@ -40,8 +40,12 @@ module sk_record_aw_formal
   logic                          record_written;
   logic                          job_failed;
   logic       [       TAG_W-1:0] fail_tag;
+  logic       [RING_INDEX_W-1:0] fail_index;
   sk_status_e                    fail_status;
   logic       [     QUEUE_W-1:0] fail_queue;
+  sk_status_e                    lost_status;
+  logic                          record_lost;
+  logic       [RING_INDEX_W-1:0] lost_slot;
 
   sk_wr_if output_wr ();
   sk_wr_if record_wr ();
@@ -112,8 +116,12 @@ module sk_record_aw_formal
         .record_written    (record_written),
         .job_failed        (job_failed),
         .fail_tag          (fail_tag),
+        .fail_index        (fail_index),
         .fail_status       (fail_status),
         .fail_queue        (fail_queue),
+        .lost_status       (lost_status),
+        .record_lost       (record_lost),
+        .lost_slot         (lost_slot),
         .record_wr         (record_wr.client)
     );
   end else begin : g_client

@@ -63,6 +63,13 @@ module sk_queue_table_chk
     ))
     else $error("job status changed after its first error");
 
+    assert_status_kept_while_writing :
+    assert property (writing[entry] || (record_start && record_start_entry == JOB_W'(entry))
+                     |=> !in_use[entry] || result[entry].status == $past(
+        result[entry].status
+    ))
+    else $error("job status changed while its record was in flight");
+
     assert_writing_in_use :
     assert property (writing[entry] |-> in_use[entry])
     else $error("record in flight for a free entry");

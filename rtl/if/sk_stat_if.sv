@@ -11,8 +11,12 @@ interface sk_stat_if;
   logic                          record_written;
   logic                          job_failed;
   logic       [       TAG_W-1:0] fail_tag;
+  logic       [RING_INDEX_W-1:0] fail_index;
   sk_status_e                    fail_status;
   logic       [     QUEUE_W-1:0] fail_queue;
+  sk_status_e                    lost_status;
+  logic                          record_lost;
+  logic       [RING_INDEX_W-1:0] lost_slot;
   logic                          idle;
   logic                          read_idle;
   logic                          write_idle;
@@ -32,8 +36,12 @@ interface sk_stat_if;
       input record_written,
       input job_failed,
       input fail_tag,
+      input fail_index,
       input fail_status,
       input fail_queue,
+      input lost_status,
+      input record_lost,
+      input lost_slot,
       input idle,
       input read_beat,
       input write_beat,
@@ -52,8 +60,12 @@ interface sk_stat_if;
       output record_written,
       output job_failed,
       output fail_tag,
+      output fail_index,
       output fail_status,
       output fail_queue,
+      output lost_status,
+      output record_lost,
+      output lost_slot,
       output idle,
       input read_idle,
       input write_idle

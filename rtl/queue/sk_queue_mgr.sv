@@ -237,8 +237,12 @@ module sk_queue_mgr
       .record_written    (stat.record_written),
       .job_failed        (stat.job_failed),
       .fail_tag          (stat.fail_tag),
+      .fail_index        (stat.fail_index),
       .fail_status       (stat.fail_status),
       .fail_queue        (stat.fail_queue),
+      .lost_status       (stat.lost_status),
+      .record_lost       (stat.record_lost),
+      .lost_slot         (stat.lost_slot),
       .record_wr         (record_wr)
   );
 

@@ -17,8 +17,12 @@ module sk_queue_record
     output logic                                record_written,
     output logic                                job_failed,
     output logic             [       TAG_W-1:0] fail_tag,
+    output logic             [RING_INDEX_W-1:0] fail_index,
     output sk_status_e                          fail_status,
     output logic             [     QUEUE_W-1:0] fail_queue,
+    output sk_status_e                          lost_status,
+    output logic                                record_lost,
+    output logic             [RING_INDEX_W-1:0] lost_slot,
            sk_wr_if.client                      record_wr
 );
 
@@ -141,21 +145,32 @@ module sk_queue_record
       cring_tail <= '0;
       record_written <= 1'b0;
       job_failed <= 1'b0;
+      record_lost <= 1'b0;
     end else begin
       record_written <= record_done;
       job_failed <= record_done && finished_failed;
+      record_lost <= record_done && record_wr.b_error;
       if (record_done) begin
         cring_tail <= (cring_tail + 1'b1) & index_mask;
       end
     end
   end
 
-  // A record lost on the bus is reported as a bus error
+  // Report a record lost on the bus as such, with its own status beside it
   always_ff @(posedge clk) begin
     if (record_done) begin
       fail_tag <= result[order_entry].tag;
-      fail_status <= finished_status == ST_SUCCESS ? ST_BUS : finished_status;
+      fail_index <= result[order_entry].ring_index;
       fail_queue <= result[order_entry].queue_number;
+      fail_status <= record_wr.b_error ? ST_RECORD_LOST : finished_status;
+      lost_status <= record_wr.b_error ? finished_status : ST_SUCCESS;
+    end
+  end
+
+  // Slot of a lost record, the tail before its advance
+  always_ff @(posedge clk) begin
+    if (record_done && record_wr.b_error) begin
+      lost_slot <= cring_tail;
     end
   end
 

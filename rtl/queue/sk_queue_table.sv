@@ -113,12 +113,14 @@ module sk_queue_table
   // Entry state
   for (genvar entry = 0; entry < JOBS; entry++) begin : g_entry
     logic       allocated;
+    logic       starting;
     logic       hit_inval;
     logic       running;
     sk_status_e status_next;
     logic       error_seen;
 
     assign allocated = alloc_valid && alloc_entry == JOB_W'(entry);
+    assign starting  = record_start && record_start_entry == JOB_W'(entry);
     assign hit_inval = inval_done_valid && inval_done_job == JOB_W'(entry);
     assign running   = in_use[entry] && !complete[entry] && !writing[entry];
 
@@ -150,7 +152,7 @@ module sk_queue_table
         writing[entry]  <= 1'b0;
         ctx_held[entry] <= 1'b0;
       end else begin
-        if (record_start && record_start_entry == JOB_W'(entry)) begin
+        if (starting) begin
           writing[entry] <= 1'b1;
         end
         if (record_done && record_done_entry == JOB_W'(entry)) begin
@@ -239,7 +241,10 @@ module sk_queue_table
         // Count from the grant, so the value at record selection reaches its AW a cycle later
         result[entry].cycles <= CyclesStart;
       end else begin
-        result[entry].status <= status_next;
+        // Hold the status of a record in flight, because its response reports it again
+        if (!writing[entry] && !starting) begin
+          result[entry].status <= status_next;
+        end
         if (result[entry].cycles != CyclesMax) begin
           result[entry].cycles <= result[entry].cycles + 1'b1;
         end

@@ -43,6 +43,7 @@ module sk_regs
   localparam logic [4:0] CringSize = 5'h08;
   localparam logic [4:0] CringHead = 5'h0C;
   localparam logic [4:0] CringTail = 5'h10;
+  localparam logic [APB_ADDR_W-1:0] ErrSlot = 12'h030;
   localparam int CtrlPause = 0;
   localparam int CtrlDrain = 1;
   localparam int CtrlAbort = 2;
@@ -88,7 +89,10 @@ module sk_regs
   logic       [     IrqBits-1:0]                   irq_enable_next;
   sk_status_e                                      err_status;
   logic       [       TAG_W-1:0]                   err_tag;
+  logic       [RING_INDEX_W-1:0]                   err_index;
   logic       [     QUEUE_W-1:0]                   err_queue;
+  sk_status_e                                      err_lost_status;
+  logic       [RING_INDEX_W-1:0]                   err_slot;
 
   // Ring registers
   logic       [      QUEUES-1:0][      ADDR_W-1:6] ring_base;
@@ -206,11 +210,24 @@ module sk_regs
     if (!rst_n) begin
       err_status <= ST_SUCCESS;
       err_tag <= '0;
+      err_index <= '0;
       err_queue <= '0;
+      err_lost_status <= ST_SUCCESS;
     end else if (stat.job_failed) begin
       err_status <= stat.fail_status;
       err_tag <= stat.fail_tag;
+      err_index <= stat.fail_index;
       err_queue <= stat.fail_queue;
+      err_lost_status <= stat.lost_status;
+    end
+  end
+
+  // Slot of the last lost record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_slot <= '0;
+    end else if (stat.record_lost) begin
+      err_slot <= stat.lost_slot;
     end
   end
 
@@ -357,6 +374,7 @@ module sk_regs
       .write_beat    (stat.write_beat),
       .record_written(stat.record_written),
       .job_failed    (stat.job_failed),
+      .record_lost   (stat.record_lost),
       .btc_hit       (stat.btc_hit),
       .btc_miss      (stat.btc_miss),
       .fence_done    (stat.fence_done),
@@ -379,8 +397,9 @@ module sk_regs
         REG_FRAME_SHIFT: read_data = APB_DATA_W'(frame_shift);
         REG_IRQ_STATUS: read_data = APB_DATA_W'(irq_status);
         REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable);
-        REG_ERR_INFO: read_data = {22'd0, err_queue, err_status};
-        REG_ERR_TAG: read_data = APB_DATA_W'(err_tag);
+        REG_ERR_INFO: read_data = {8'd0, err_lost_status, 6'd0, err_queue, err_status};
+        REG_ERR_TAG: read_data = {err_index, err_tag};
+        ErrSlot: read_data = APB_DATA_W'(err_slot);
         default: hit = 1'b0;
       endcase
     end else if (ring_select) begin

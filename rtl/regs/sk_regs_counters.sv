@@ -15,6 +15,7 @@ module sk_regs_counters
     input  logic                  write_beat,
     input  logic                  record_written,
     input  logic                  job_failed,
+    input  logic                  record_lost,
     input  logic                  btc_hit,
     input  logic                  btc_miss,
     input  logic                  fence_done,
@@ -31,8 +32,9 @@ module sk_regs_counters
   localparam logic [5:0] OffsetBtcMisses = 6'h1C;
   localparam logic [5:0] OffsetFenceLast = 6'h20;
   localparam logic [5:0] OffsetFenceMax = 6'h24;
+  localparam logic [5:0] OffsetRecordsLost = 6'h28;
   localparam logic [5:0] OffsetClear = 6'h3C;
-  localparam int Events = 8;
+  localparam int Events = 9;
 
   logic [Events-1:0]       event_pulse;
   logic [Events-1:0][31:0] event_count;
@@ -44,7 +46,15 @@ module sk_regs_counters
 
   // Counted events in register order
   assign event_pulse = {
-    btc_miss, btc_hit, job_failed, record_written, write_beat, read_beat[1], read_beat[0], enable
+    record_lost,
+    btc_miss,
+    btc_hit,
+    job_failed,
+    record_written,
+    write_beat,
+    read_beat[1],
+    read_beat[0],
+    enable
   };
 
   // Event counters
@@ -93,6 +103,7 @@ module sk_regs_counters
       OffsetBtcMisses: read_data = event_count[7];
       OffsetFenceLast: read_data = fence_last;
       OffsetFenceMax: read_data = fence_max;
+      OffsetRecordsLost: read_data = event_count[8];
       OffsetClear: read_data = '0;
       default: hit = 1'b0;
     endcase

@@ -28,8 +28,12 @@ module sk_syn_queue_mgr
     output logic stat_record_written,
     output logic stat_job_failed,
     output logic [TAG_W-1:0] stat_fail_tag,
+    output logic [RING_INDEX_W-1:0] stat_fail_index,
     output sk_status_e stat_fail_status,
     output logic [QUEUE_W-1:0] stat_fail_queue,
+    output sk_status_e stat_lost_status,
+    output logic stat_record_lost,
+    output logic [RING_INDEX_W-1:0] stat_lost_slot,
     output logic stat_idle,
 
     // Descriptor reads
@@ -166,8 +170,12 @@ module sk_syn_queue_mgr
   assign stat_record_written = stat_if.record_written;
   assign stat_job_failed = stat_if.job_failed;
   assign stat_fail_tag = stat_if.fail_tag;
+  assign stat_fail_index = stat_if.fail_index;
   assign stat_fail_status = stat_if.fail_status;
   assign stat_fail_queue = stat_if.fail_queue;
+  assign stat_lost_status = stat_if.lost_status;
+  assign stat_record_lost = stat_if.record_lost;
+  assign stat_lost_slot = stat_if.lost_slot;
   assign stat_idle = stat_if.idle;
 
   // Connect descriptor reads

@@ -43,8 +43,12 @@ module sk_syn_regs
     input logic stat_record_written,
     input logic stat_job_failed,
     input logic [TAG_W-1:0] stat_fail_tag,
+    input logic [RING_INDEX_W-1:0] stat_fail_index,
     input sk_status_e stat_fail_status,
     input logic [QUEUE_W-1:0] stat_fail_queue,
+    input sk_status_e stat_lost_status,
+    input logic stat_record_lost,
+    input logic [RING_INDEX_W-1:0] stat_lost_slot,
     input logic stat_idle,
     input logic [1:0] stat_read_beat,
     input logic stat_write_beat,
@@ -80,8 +84,12 @@ module sk_syn_regs
   assign stat_if.record_written = stat_record_written;
   assign stat_if.job_failed = stat_job_failed;
   assign stat_if.fail_tag = stat_fail_tag;
+  assign stat_if.fail_index = stat_fail_index;
   assign stat_if.fail_status = stat_fail_status;
   assign stat_if.fail_queue = stat_fail_queue;
+  assign stat_if.lost_status = stat_lost_status;
+  assign stat_if.record_lost = stat_record_lost;
+  assign stat_if.lost_slot = stat_lost_slot;
   assign stat_if.idle = stat_idle;
   assign stat_if.read_beat = stat_read_beat;
   assign stat_if.write_beat = stat_write_beat;

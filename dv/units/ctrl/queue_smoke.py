@@ -276,7 +276,7 @@ async def validation_dispatch_and_records(dut):
     assert await bench.apb.read(CRING_TAIL) == total
     assert await bench.apb.read(COUNTERS["JOBS_DONE"]) == total
     assert await bench.apb.read(COUNTERS["JOBS_FAILED"]) == len(failed)
-    assert await bench.apb.read(ERR_TAG) == failed[-1]["tag"]
+    assert await bench.apb.read(ERR_TAG) == failed[-1]["tag"] | (failed[-1]["ring_index"] << 16)
     assert (await bench.apb.read(ERR_INFO)) & 0xFF == failed[-1]["status"]
     assert (await bench.apb.read(IRQ_STATUS)) & 0x3 == 0x3
     assert int(dut.irq.value) == 1

@@ -13,6 +13,7 @@ from ctrl_env import (
     CRING_TAIL,
     CTRL,
     ERR_INFO,
+    ERR_SLOT,
     ERR_TAG,
     FP32_ONE,
     FRAME_SHIFT,
@@ -57,6 +58,7 @@ def reset_values():
         IRQ_ENABLE: 0,
         ERR_INFO: 0,
         ERR_TAG: 0,
+        ERR_SLOT: 0,
         CRING_BASE_LO: 0,
         CRING_BASE_HI: 0,
         CRING_SIZE: 4,
@@ -99,13 +101,13 @@ def reset_values():
 UNMAPPED = [
     0x002,
     0x01C,
-    0x030,
+    0x034,
     0x0FC,
     0x180,
     0x1FC,
     0x214,
     0x2FC,
-    0x328,
+    0x32C,
     0x338,
     0x340,
     0x3FC,
@@ -140,7 +142,7 @@ RW_CASES = [
     (slot_reg(5, "V_INV_SCALE"), 0x55AA55AA, 0x55AA55AA),
 ]
 
-READ_ONLY = [ID, PARAMS, STATUS, ERR_INFO, ERR_TAG, CRING_TAIL, ring_reg(1, "HEAD"), ring_reg(1, "STATUS"), slot_reg(6, "GENERATION")] + list(
+READ_ONLY = [ID, PARAMS, STATUS, ERR_INFO, ERR_TAG, ERR_SLOT, CRING_TAIL, ring_reg(1, "HEAD"), ring_reg(1, "STATUS"), slot_reg(6, "GENERATION")] + list(
     COUNTERS.values()
 )
 

@@ -136,3 +136,7 @@ def test_regs(build_dir):
 
 def test_queue_mgr(build_dir):
     run(build_dir, "queue_smoke")
+
+
+def test_record(build_dir):
+    run(build_dir, "record_smoke")
