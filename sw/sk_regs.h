@@ -17,6 +17,7 @@
 #define SK_REG_IRQ_ENABLE     0x024u
 #define SK_REG_ERR_INFO       0x028u
 #define SK_REG_ERR_TAG        0x02Cu
+#define SK_REG_ERR_SLOT       0x030u
 
 #define SK_ID_VALUE           0x534B5041u
 #define SK_CTRL_ENABLE        (1u << 0)
@@ -24,6 +25,11 @@
 #define SK_IRQ_COMPLETION     (1u << 0)
 #define SK_IRQ_ERROR          (1u << 1)
 #define SK_IRQ_DRAINED(q)     (1u << (4 + (q)))
+#define SK_ERR_INFO_STATUS(v) ((v) & 0xFFu)
+#define SK_ERR_INFO_QUEUE(v)  (((v) >> 8) & 0x3u)
+#define SK_ERR_INFO_OWN(v)    (((v) >> 16) & 0xFFu)
+#define SK_ERR_TAG_TAG(v)     ((v) & 0xFFFFu)
+#define SK_ERR_TAG_INDEX(v)   ((v) >> 16)
 
 /* Descriptor rings, q = 0..3 */
 #define SK_RINGS              4u
@@ -63,6 +69,7 @@
 #define SK_CNT_BTC_MISSES     0x31Cu
 #define SK_CNT_FENCE_LAST     0x320u
 #define SK_CNT_FENCE_MAX      0x324u
+#define SK_CNT_RECORDS_LOST   0x328u
 #define SK_CNT_CLEAR          0x33Cu
 
 /* Configuration slots, s = 0..7 */
