@@ -6,7 +6,7 @@ from .codec import DecodeError, compress_page, decode_plane, decode_planes, enco
 from .engine import Access, Engine, JobResult, TranslationTracker, Write
 from .memory import SparseMemory, read_array, read_u32, read_u64, snapshot, write_array, write_u32, write_u64
 from .queues import Expectation, QueueModel, Ring, completion_ring_full, read_records
-from .registers import Register, RegisterFile, register_map
+from .registers import Register, RegisterFile, err_info, register_map
 from .scoreboard import compare_expectation, compare_job, compare_memories, compare_write, ignored_ranges
 from .spec import (
     DEFAULT_BUILD,
@@ -66,6 +66,7 @@ __all__ = [
     "decode_planes",
     "encode_plane",
     "encode_planes",
+    "err_info",
     "formats",
     "ignored_ranges",
     "read_array",

@@ -186,6 +186,22 @@ class Engine:
         record = Record(tag=descriptor.tag, queue=queue, ring_index=ring_index)
         return self._finish(descriptor, record, Status.ABORTED)
 
+    def after_abort(self, result, responded):
+        """Outcome of a dispatched job whose ring is aborted.
+
+        responded tells whether the last write response of the job's outputs, LSE
+        and new rows came before the abort request. An attention job without it
+        is terminated and completes aborted, also when every write had been
+        issued. Commands and descriptors rejected at dispatch keep their result.
+        A job that fails on its own may meet either end first.
+        """
+        if result.descriptor.opcode != Opcode.ATTENTION or responded or result.status in (Status.BAD_DESCRIPTOR, Status.STALE_SLOT):
+            return result
+        aborted = result.restated(Status.ABORTED)
+        if result.status != Status.SUCCESS:
+            aborted.statuses = frozenset({int(Status.ABORTED), int(result.status)})
+        return aborted
+
     def unreadable(self, queue=0, ring_index=0):
         """Result of a descriptor whose read returned an error."""
         record = Record(tag=0, queue=queue, ring_index=ring_index)

@@ -91,6 +91,7 @@ class QueueModel:
         self.turn = 0
         self.credit = 0
         self.unmatched = []
+        self.lost = set()
 
     # Host actions
 
@@ -218,8 +219,8 @@ class QueueModel:
 
     # Records
 
-    def observe(self, record):
-        """Match one observed record; returns a list of problems, empty when it matches."""
+    def observe(self, record, lost=False):
+        """Match one observed record, taken from the W beat when lost; returns a list of problems, empty when it matches."""
         expectation = self.expectations.get(record.key)
         if expectation is None:
             self.unmatched.append(record)
@@ -227,21 +228,33 @@ class QueueModel:
         if expectation.observed is not None:
             return [f"{record} completed twice"]
         expectation.observed = record
+        if lost:
+            self.lost.add(record.key)
         return [f"{record}: {problem}" for problem in expectation.check(record)]
 
     def missing(self):
         return [expectation for expectation in self.expectations.values() if expectation.observed is None]
 
+    def failing(self, expectation):
+        """True when the record raises ERROR: a status other than success, or a lost record write."""
+        return expectation.key in self.lost or Status.SUCCESS not in expectation.statuses
+
     def totals(self):
         """Records and failed records the counters must show once every record is written."""
         done = len(self.expectations)
-        failed = sum(1 for expectation in self.expectations.values() if Status.SUCCESS not in expectation.statuses)
+        failed = sum(1 for expectation in self.expectations.values() if self.failing(expectation))
         return done, failed
 
     def error_candidates(self):
-        """(status, queue, tag) of every record that may be the last failing one, for ERR_INFO and ERR_TAG."""
+        """(status, queue, tag) of every record that may be the last failing one, for ERR_INFO and ERR_TAG.
+
+        A lost record gives status 8 (record lost); its own status goes in ERR_INFO [23:16].
+        """
         candidates = set()
         for expectation in self.expectations.values():
+            if expectation.key in self.lost:
+                candidates.add((int(Status.RECORD_LOST), expectation.queue, expectation.tag))
+                continue
             for status in expectation.statuses - {Status.SUCCESS}:
                 candidates.add((int(status), expectation.queue, expectation.tag))
         return candidates
@@ -251,7 +264,7 @@ class QueueModel:
         bits = 0
         if self.expectations:
             bits |= 1
-        if any(Status.SUCCESS not in expectation.statuses for expectation in self.expectations.values()):
+        if any(self.failing(expectation) for expectation in self.expectations.values()):
             bits |= 2
         for queue in self.drained:
             bits |= 1 << (4 + queue)

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from .spec import DEFAULT_BUILD, RING_COUNT, SLOT_COUNT, EngineState, SlotConfig
+from .spec import DEFAULT_BUILD, RING_COUNT, SLOT_COUNT, EngineState, SlotConfig, Status
 
 ID_VALUE = 0x534B5041
 RING_BLOCK = 0x100
@@ -16,6 +16,10 @@ IRQ_COMPLETION = 1 << 0
 IRQ_ERROR = 1 << 1
 IRQ_DRAINED_SHIFT = 4
 IRQ_MASK = IRQ_COMPLETION | IRQ_ERROR | 0xF << IRQ_DRAINED_SHIFT
+
+ERR_INFO_QUEUE_SHIFT = 8
+ERR_INFO_OWN_SHIFT = 16
+ERR_INFO_MASK = 0xFF | 0x3 << ERR_INFO_QUEUE_SHIFT | 0xFF << ERR_INFO_OWN_SHIFT
 
 RING_PAUSE = 1 << 0
 RING_DRAIN = 1 << 1
@@ -68,7 +72,7 @@ def register_map(build=DEFAULT_BUILD):
         Register("FRAME_SHIFT", 0x018, "RW", 0x3F, 13),
         Register("IRQ_STATUS", 0x020, "W1C", IRQ_MASK, 0, dynamic=True),
         Register("IRQ_ENABLE", 0x024, "RW", IRQ_MASK, 0),
-        Register("ERR_INFO", 0x028, "RO", 0x3FF, 0, dynamic=True),
+        Register("ERR_INFO", 0x028, "RO", ERR_INFO_MASK, 0, dynamic=True),
         Register("ERR_TAG", 0x02C, "RO", 0xFFFF, 0, dynamic=True),
     ]
     for queue in range(RING_COUNT):
@@ -111,6 +115,11 @@ def register_map(build=DEFAULT_BUILD):
 
 
 SLOT_FIELDS = ["cfg", "window", "score_scale", "k_scale", "v_scale", "k_inv_scale", "v_inv_scale"]
+
+
+def err_info(status, queue, own=0):
+    """ERR_INFO word: status, queue, and the own status of a lost record."""
+    return (status & 0xFF) | (queue & 0x3) << ERR_INFO_QUEUE_SHIFT | (own & 0xFF) << ERR_INFO_OWN_SHIFT
 
 
 def strobe_mask(strobe):
@@ -191,6 +200,32 @@ class RegisterFile:
             generation = (self.values[generation_offset] + 1) & 0xFFFF
             self.values[generation_offset] = generation
             self.active[slot] = SlotConfig(**words, generation=generation)
+
+    def record_written(self, record, lost=False):
+        """Apply the end of one record write; lost when its write response was an error.
+
+        A lost record counts once in JOBS_DONE and once in JOBS_FAILED, raises
+        COMPLETION and ERROR, and leaves status 8 with its own status in ERR_INFO.
+        """
+        failed = lost or record.status != Status.SUCCESS
+        size = self.lookup("CRING_SIZE").offset
+        tail = self.lookup("CRING_TAIL").offset
+        entries = 1 << min(max(self.values[size] & 0x1F, 1), 16)
+        self.values[tail] = (self.values[tail] + 1) % entries
+        self._count("JOBS_DONE")
+        if failed:
+            self._count("JOBS_FAILED")
+        self.values[0x020] |= IRQ_COMPLETION | (IRQ_ERROR if failed else 0)
+        if lost:
+            self.values[0x028] = err_info(Status.RECORD_LOST, record.queue, record.status)
+        elif failed:
+            self.values[0x028] = err_info(record.status, record.queue)
+        if failed:
+            self.values[0x02C] = record.tag & 0xFFFF
+
+    def _count(self, name):
+        offset = self.lookup(name).offset
+        self.values[offset] = (self.values[offset] + 1) & 0xFFFFFFFF
 
     def expected(self, offset, idle=True):
         """Expected read data, care mask and PSLVERR."""

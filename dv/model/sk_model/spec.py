@@ -39,6 +39,7 @@ class Status(IntEnum):
     FORMAT_MISMATCH = 5
     DECODE_ERROR = 6
     BUS_ERROR = 7
+    RECORD_LOST = 8
 
 
 class PageFormat(IntEnum):

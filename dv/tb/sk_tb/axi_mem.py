@@ -235,6 +235,7 @@ class _WriteBurst:
     beats: list = field(default_factory=list)
     ready_cycle: int = 0
     applied: bool = False
+    holds: list = field(default_factory=list)
 
 
 class _Port:
@@ -644,6 +645,7 @@ class AxiWritePort(_Port):
                 if self.config.b_latency_jitter:
                     delay += self.rng.randint(0, self.config.b_latency_jitter)
                 burst.ready_cycle = cycle + delay
+                burst.holds = self.system.holds(self.name, "write", txn.addr, txn.end_addr)
                 self.b_queues.setdefault(txn.id, deque()).append(burst)
 
     def _w_held(self):
@@ -692,7 +694,9 @@ class AxiWritePort(_Port):
             return
 
         eligible = [
-            queue[0] for ident, queue in self.b_queues.items() if queue and queue[0].ready_cycle <= cycle and ident not in self.hold_b_ids
+            queue[0]
+            for ident, queue in self.b_queues.items()
+            if queue and queue[0].ready_cycle <= cycle and ident not in self.hold_b_ids and not any(hold(cycle) for hold in queue[0].holds)
         ]
         burst = None
         if eligible:
@@ -791,7 +795,8 @@ class AxiMemorySystem:
         """Add cycles of latency to every burst that touches [start, start + length).
 
         hold, if given, is called with the cycle number, and the read data of such a
-        burst waits, on top of the cycles, for as long as it returns True.
+        burst waits, on top of the cycles, for as long as it returns True. For a write
+        burst the hold is taken when its last beat arrives and holds the B response.
         """
         entry = DelayRange(start, start + length, cycles, read, write, port, hold)
         self.delays.append(entry)
