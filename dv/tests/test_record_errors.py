@@ -52,7 +52,7 @@ PLANS = {
     0: (("first", None), ("middle", None), ("last", None)),
     1: (("first", 0), ("middle", None), ("last", None)),
     2: (("first", None), ("middle", None), ("last", 0)),
-    3: (("first", None), ("middle", BURST - 1), ("last", None)),
+    3: (("first", BURST - 1), ("middle", None), ("last", None)),
 }
 
 # Short latencies keep the bursts close together
