@@ -3,10 +3,10 @@
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import final_check, head_dim_for_build, poll_until, record_write, start_bench
+from helpers_ext import final_check, frame_span, head_dim_for_build, poll_until, record_write, start_bench
 
 from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
-from sk_tb.bench import OUTPUT_WRITE_ID, RECORD_WRITE_ID
+from sk_tb.bench import APPEND_WRITE_ID, OUTPUT_WRITE_ID, RECORD_WRITE_ID
 from sk_tb.host import (
     LINE_BYTES,
     REG_CRING_TAIL,
@@ -16,6 +16,7 @@ from sk_tb.host import (
     InvalidateDescriptor,
     SlotConfig,
     Status,
+    to_bf16_bits,
 )
 from sk_tb.runner import run_cocotb, sim_cases
 
@@ -30,6 +31,8 @@ SUBJECT_TOKENS = 48
 BYSTANDER_TOKENS = 160
 QTOK = 8
 SHORT_QTOK = 4
+NEW_ROWS = 4
+APPEND_TOKENS = 40
 ISSUE_CYCLES = 20_000
 CRING_LOG2 = 2
 
@@ -52,7 +55,7 @@ def covered(txns):
 
 
 class AbortCase:
-    """A subject job with 64 output rows on ring 0 and the other context's job on ring 1."""
+    """A subject job on ring 0 and the other context's job on ring 1."""
 
     def __init__(self, env, bench, rng, name):
         self.env = env
@@ -91,6 +94,16 @@ class AbortCase:
         found = []
         for start, end in self.spans(self.subject.descriptor):
             found += [txn for txn in self.bench.writes_of(start, end - start, ids={OUTPUT_WRITE_ID}) if txn.issue_cycle >= self.subject.submitted and txn not in found]
+        return found + self.appends()
+
+    def appends(self):
+        seq = getattr(self.subject, "seq", None)
+        if seq is None:
+            return []
+        found = []
+        for entry in seq.entries:
+            start, end = frame_span(self.bench, entry.page)
+            found += [txn for txn in self.bench.writes_of(start, end - start, ids={APPEND_WRITE_ID}) if txn.issue_cycle >= self.subject.submitted and txn not in found]
         return found
 
     def data_sent(self, txn):
@@ -122,8 +135,21 @@ class AbortCase:
         seq = self.subject_seq
         return self.bench.attention(seq, 0, self.rng, qtok=qtok, start=0, end=seq.length)
 
-    async def start(self, descriptor):
+    def appending_descriptor(self):
+        """A step that appends rows to its own sequence; the rows stay out of the host view, because an aborted step must be run again."""
+        seq = self.bench.host.new_sequence(3, self.config)
+        self.bench.host.fill_random(seq, APPEND_TOKENS, self.rng)
+        shape = (NEW_ROWS, self.config.head_dim)
+        rows = (to_bf16_bits(self.rng.standard_normal(shape)), to_bf16_bits(self.rng.standard_normal(shape)))
+        self.bench.host.reserve(seq, NEW_ROWS)
+        self.bench.poison_rows(seq, seq.length, seq.length + NEW_ROWS)
+        qpos0 = seq.length
+        query = self.bench.query(self.rng, 0, NEW_ROWS)
+        return seq, self.bench.host.attention_job(seq, 0, query, 0, qpos0 + NEW_ROWS, qpos0, *rows)
+
+    async def start(self, descriptor, seq=None):
         self.subject = await self.bench.submit(SUBJECT_RING, descriptor, label=f"{self.name}: subject")
+        self.subject.seq = seq
         seq = self.bystander_seq
         descriptor = self.bench.attention(seq, 0, self.rng, qtok=2, start=0, end=seq.length)
         self.bystander = await self.bench.submit(BYSTANDER_RING, descriptor, label=f"{self.name}: the other context's job")
@@ -134,9 +160,13 @@ class AbortCase:
         request = self.env.cycle
         await self.bench.host.set_ring_control(SUBJECT_RING, RING_CTRL_ABORT)
         done = self.env.cycle
-        issued = covered([txn for txn in self.writes() if txn.valid_cycle <= done])
+        outputs = [txn for txn in self.writes() if txn.id == OUTPUT_WRITE_ID]
+        issued = covered([txn for txn in outputs if txn.valid_cycle <= done])
         answered = [txn for txn in self.writes() if txn.done_cycle is not None and txn.done_cycle < request]
-        self.say(f"abort requested at cycle {request}, taken by cycle {done}, {len(issued)} of {len(self.wanted_lines())} output lines issued, {len(answered)} of {len(self.writes())} bursts answered")
+        self.say(
+            f"abort requested at cycle {request}, taken by cycle {done}, {len(issued)} of {len(self.wanted_lines())} output lines issued, "
+            f"{len(answered)} of {len(self.writes())} write bursts answered ({len(self.appends())} append bursts)"
+        )
         return request, done
 
     def expect(self, responded):
@@ -147,16 +177,16 @@ class AbortCase:
         """No write of the subject is offered after the abort beyond the slack."""
         late = [txn for txn in self.writes() if txn.valid_cycle > done + STOP_SLACK]
         if late:
-            self.problem(f"{self.subject.label}: {len(late)} output writes offered more than {STOP_SLACK} cycles after the abort at cycle {done}, first {late[0]}")
+            self.problem(f"{self.subject.label}: {len(late)} writes offered more than {STOP_SLACK} cycles after the abort at cycle {done}, first {late[0]}")
         unanswered = [txn for txn in self.writes() if not self.data_sent(txn)]
         if unanswered:
-            self.problem(f"{self.subject.label}: {len(unanswered)} accepted output bursts without all their data beats, first {unanswered[0]}")
+            self.problem(f"{self.subject.label}: {len(unanswered)} accepted write bursts without all their data beats, first {unanswered[0]}")
 
     async def check_record_waits(self):
         """With a response held, the record of the subject is not written."""
         await self.bench.collect()
         if self.subject.record is not None:
-            self.problem(f"{self.subject.label}: record {self.subject.record} written while its output responses were held")
+            self.problem(f"{self.subject.label}: record {self.subject.record} written while its write responses were held")
 
     async def finish(self, wanted, done):
         await self.bench.wait(jobs=[self.subject, self.bystander])
@@ -170,15 +200,14 @@ class AbortCase:
         record = record_write(self.bench, self.subject)
         unanswered = [txn for txn in self.writes() if txn.done_cycle is None]
         if unanswered:
-            self.problem(f"{self.subject.label}: {len(unanswered)} output writes without a response after its record, first {unanswered[0]}")
+            self.problem(f"{self.subject.label}: {len(unanswered)} writes without a response after its record, first {unanswered[0]}")
         last = max((txn.done_cycle for txn in self.writes() if txn.done_cycle is not None), default=0)
         if record.issue_cycle <= last:
-            self.problem(f"{self.subject.label}: record issued at cycle {record.issue_cycle}, its last output response at cycle {last}")
+            self.problem(f"{self.subject.label}: record issued at cycle {record.issue_cycle}, its last write response at cycle {last}")
         after = [txn for txn in self.writes() if txn.valid_cycle > record.issue_cycle]
         if after:
-            self.problem(f"{self.subject.label}: {len(after)} output writes offered after its record, first {after[0]}")
-        if status == Status.ABORTED:
-            self.check_stop(done)
+            self.problem(f"{self.subject.label}: {len(after)} writes offered after its record, first {after[0]}")
+        self.check_stop(done)
 
         # Check the ring and take one more job on it
         ring = await self.bench.host.ring_status(SUBJECT_RING)
@@ -187,7 +216,7 @@ class AbortCase:
         seq = self.subject_seq
         later = await self.bench.submit(SUBJECT_RING, self.bench.attention(seq, 0, self.rng, qtok=1, start=16, end=seq.length), label=f"{self.name}: job announced after the abort")
         await self.bench.wait(jobs=[later])
-        self.say(f"subject {self.subject.record.status_name.lower()}, other context {self.bystander.record.status_name.lower()}, record issued at cycle {record.issue_cycle}, last output response at cycle {last}")
+        self.say(f"subject {self.subject.record.status_name.lower()}, other context {self.bystander.record.status_name.lower()}, record issued at cycle {record.issue_cycle}, last write response at cycle {last}")
         final_check(self.bench, self.problems, self.name)
         await self.env.finish()
 
@@ -244,6 +273,28 @@ async def abort_with_every_output_issued(dut):
     case.check_stop(done)
     await case.check_record_waits()
     case.release()
+    await case.finish(wanted, done)
+
+
+@cocotb.test()
+async def abort_with_append_responses_held(dut):
+    case = await start_case(dut, 335, "abort with only append responses outstanding")
+    seq, descriptor = case.appending_descriptor()
+    case.env.mem.hold_writes({APPEND_WRITE_ID}, data=False, responses=True)
+    await case.start(descriptor, seq)
+
+    # Abort once every append write has its data and every output write has its response
+    def outputs_answered():
+        return covered([txn for txn in case.writes() if txn.id == OUTPUT_WRITE_ID and txn.done_cycle is not None]) >= case.wanted_lines()
+
+    await poll_until(case.bench, lambda: case.appends() and all(case.data_sent(txn) for txn in case.appends()) and outputs_answered(), every=2, timeout_cycles=ISSUE_CYCLES, what="the append writes with their data and the output responses")
+    request, done = await case.abort()
+    wanted = case.expect(responded=False)
+
+    await case.env.cycles(SETTLE_CYCLES)
+    case.check_stop(done)
+    await case.check_record_waits()
+    case.env.mem.release_writes()
     await case.finish(wanted, done)
 
 
