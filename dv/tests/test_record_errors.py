@@ -126,9 +126,10 @@ class LostRecords:
             label += f", bad descriptor {bad + 1} of {BURST} in ring order"
         print(f"{label}: announcing", flush=True)
 
-        # Start from cleared interrupt bits and counters
+        # Start from cleared interrupt bits and counters, with ERROR alone enabled on odd rings
         await self.write(REG_IRQ_STATUS, IRQ_ALL)
         await self.write(REG_COUNTER_CLEAR, 1)
+        await self.write(REG_IRQ_ENABLE, IRQ_ERROR if self.queue % 2 else IRQ_ALL)
         first = host.cring_head
         slot = (first + POSITIONS[position]) % host.cring_size
         address = host.cring_base + RECORD_BYTES * slot
@@ -190,6 +191,7 @@ class LostRecords:
             self.problem(f"{label}: CRING_TAIL moved on to {tail} after the burst")
         if int(env.dut.irq.value) or await env.apb.read(REG_IRQ_STATUS):
             self.problem(f"{label}: irq or IRQ_STATUS still set after clearing every bit")
+        await self.write(REG_IRQ_ENABLE, IRQ_ALL)
         summary = ", ".join(f"{register} 0x{observed[register]:x}" for register, _ in CHECKED)
         statuses = ", ".join(f"{record.status_name.lower()}{' (lost)' if record.write_failed else ''}" for record in records)
         print(f"{label}: {statuses}; {summary}, irq {irq}", flush=True)
