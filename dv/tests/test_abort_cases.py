@@ -24,6 +24,7 @@ from sk_tb.runner import run_cocotb, sim_cases
 STOP_SLACK = 64
 SETTLE_CYCLES = 600
 STALL_CYCLES = 1000
+PAST_WINDOW = 32
 SUBJECT_RING = 0
 BYSTANDER_RING = 1
 FILLER_RING = 2
@@ -169,9 +170,14 @@ class AbortCase:
         )
         return request, done
 
-    def expect(self, responded):
-        self.subject.result = self.bench.engine.after_abort(self.subject.result, responded)
-        return self.subject.result.record.status
+    def expect(self, request):
+        """Statuses the model allows for the subject, from the cycles between its last write response and the abort."""
+        writes = self.writes()
+        since = None
+        if self.all_answered() and all(txn.done_cycle < request for txn in writes):
+            since = request - max(txn.done_cycle for txn in writes)
+        self.subject.result = self.bench.engine.after_abort(self.subject.result, since)
+        return self.subject.result.statuses
 
     def check_stop(self, done):
         """No write of the subject is offered after the abort beyond the slack."""
@@ -191,8 +197,9 @@ class AbortCase:
     async def finish(self, wanted, done):
         await self.bench.wait(jobs=[self.subject, self.bystander])
         status = self.subject.record.status
-        if status != wanted:
-            self.problem(f"{self.subject.label}: {self.subject.record.status_name}, expected {Status(wanted).name}")
+        if status not in wanted:
+            names = " or ".join(Status(code).name for code in sorted(wanted))
+            self.problem(f"{self.subject.label}: {self.subject.record.status_name}, expected {names}")
         if self.bystander.record.status != Status.SUCCESS:
             self.problem(f"{self.bystander.label}: {self.bystander.record.status_name}")
 
@@ -242,7 +249,7 @@ async def abort_with_output_bursts_to_issue(dut):
     request, done = await case.abort()
     if covered([txn for txn in case.writes() if txn.valid_cycle <= done]) >= case.wanted_lines():
         case.problem("every output line was issued by the abort, so the case was not produced")
-    wanted = case.expect(responded=False)
+    wanted = case.expect(request)
 
     # Keep the responses held well past the slack
     await case.env.cycles(SETTLE_CYCLES)
@@ -267,7 +274,7 @@ async def abort_with_every_output_issued(dut):
     request, done = await case.abort()
     if all(txn.done_cycle is not None for txn in case.writes()):
         case.problem("every output response had come before the abort, so the case was not produced")
-    wanted = case.expect(responded=False)
+    wanted = case.expect(request)
 
     await case.env.cycles(SETTLE_CYCLES)
     case.check_stop(done)
@@ -289,7 +296,7 @@ async def abort_with_append_responses_held(dut):
 
     await poll_until(case.bench, lambda: case.appends() and all(case.data_sent(txn) for txn in case.appends()) and outputs_answered(), every=2, timeout_cycles=ISSUE_CYCLES, what="the append writes with their data and the output responses")
     request, done = await case.abort()
-    wanted = case.expect(responded=False)
+    wanted = case.expect(request)
 
     await case.env.cycles(SETTLE_CYCLES)
     case.check_stop(done)
@@ -313,12 +320,12 @@ async def abort_after_last_response_with_record_held(dut):
     await case.env.cycles(2)
     case.release()
     await poll_until(case.bench, case.all_answered, every=2, timeout_cycles=ISSUE_CYCLES, what="the last output response of the subject")
-    await case.env.cycles(16)
+    await case.env.cycles(PAST_WINDOW)
     request, done = await case.abort()
     last = max(txn.done_cycle for txn in case.writes())
-    if last >= request:
-        case.problem(f"the last output response at cycle {last} did not come before the abort at cycle {request}")
-    wanted = case.expect(responded=True)
+    if request - last < PAST_WINDOW:
+        case.problem(f"the last output response at cycle {last} came less than {PAST_WINDOW} cycles before the abort at cycle {request}")
+    wanted = case.expect(request)
 
     # Keep the record address refused for a while after the abort
     await case.env.cycles(STALL_CYCLES)
@@ -344,9 +351,9 @@ async def abort_after_last_response_with_completion_ring_full(dut):
 
     await case.start(case.subject_descriptor())
     await poll_until(bench, case.all_answered, every=2, timeout_cycles=ISSUE_CYCLES, what="the last output response of the subject")
-    await case.env.cycles(16)
+    await case.env.cycles(PAST_WINDOW)
     request, done = await case.abort()
-    wanted = case.expect(responded=True)
+    wanted = case.expect(request)
     await case.env.cycles(STALL_CYCLES)
     tail = await case.env.apb.read(REG_CRING_TAIL)
     if tail != size - 1:

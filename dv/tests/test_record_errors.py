@@ -38,12 +38,16 @@ BURST_CYCLES = 60_000
 POLL_CYCLES = 32
 QUIET_CYCLES = 300
 BAD_OPCODE = 0x33
+REG_ERR_SLOT = 0x030
+REG_RECORDS_LOST = 0x328
 CHECKED = (
     ("IRQ_STATUS", REG_IRQ_STATUS),
     ("ERR_INFO", REG_ERR_INFO),
     ("ERR_TAG", REG_ERR_TAG),
+    ("ERR_SLOT", REG_ERR_SLOT),
     ("JOBS_DONE", REG_JOBS_DONE),
     ("JOBS_FAILED", REG_JOBS_FAILED),
+    ("RECORDS_LOST", REG_RECORDS_LOST),
     ("CRING_TAIL", REG_CRING_TAIL),
 )
 
@@ -150,7 +154,12 @@ class LostRecords:
         # Read the registers once the last record write has ended, before any record is taken
         await self.wait_tail((first + BURST) % host.cring_size, label)
         await env.cycles(QUIET_CYCLES)
-        observed = {name: await env.apb.read(offset) for name, offset in CHECKED}
+        observed = {}
+        for register, offset in CHECKED:
+            access = await env.apb.read_status(offset)
+            observed[register] = access.data
+            if access.error:
+                self.problem(f"{label}: {register} at 0x{offset:03x} answers PSLVERR")
         irq = int(env.dut.irq.value)
         env.mem.remove_error(await arming)
         records = await host.collect()

@@ -25,6 +25,7 @@ from .spec import (
 )
 
 RECORD_KEY_FIELDS = ("tag", "status", "queue", "ring_index")
+ABORT_WINDOW = 16
 RECORD_RESULT_FIELDS = ("result_format", "k_lines", "v_lines", "masked_rows", "reserved")
 
 
@@ -186,20 +187,27 @@ class Engine:
         record = Record(tag=descriptor.tag, queue=queue, ring_index=ring_index)
         return self._finish(descriptor, record, Status.ABORTED)
 
-    def after_abort(self, result, responded):
+    def after_abort(self, result, since_response=None):
         """Outcome of a dispatched job whose ring is aborted.
 
-        responded tells whether the last write response of the job's outputs, LSE
-        and new rows came before the abort request. An attention job without it
-        is terminated and completes aborted, also when every write had been
-        issued. Commands and descriptors rejected at dispatch keep their result.
-        A job that fails on its own may meet either end first.
+        since_response is the number of cycles from the last write response of
+        the job's outputs, LSE and new rows to the edge that ends the abort's APB
+        transfer, or None when a response was still outstanding then. An
+        attention job keeps its own result only when that is at least
+        ABORT_WINDOW cycles, and inside the window either status may come.
+        Commands and descriptors rejected at dispatch keep their result, and a
+        job that fails on its own may have failed before the abort or not.
         """
-        if result.descriptor.opcode != Opcode.ATTENTION or responded or result.status in (Status.BAD_DESCRIPTOR, Status.STALE_SLOT):
+        if result.descriptor.opcode != Opcode.ATTENTION or result.status in (Status.BAD_DESCRIPTOR, Status.STALE_SLOT):
             return result
+        if since_response is not None and since_response >= ABORT_WINDOW:
+            return result
+        either = {int(Status.ABORTED), int(result.status)}
+        if since_response is not None:
+            return replace(result, statuses=frozenset(either))
         aborted = result.restated(Status.ABORTED)
         if result.status != Status.SUCCESS:
-            aborted.statuses = frozenset({int(Status.ABORTED), int(result.status)})
+            aborted.statuses = frozenset(either)
         return aborted
 
     def unreadable(self, queue=0, ring_index=0):

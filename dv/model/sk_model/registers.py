@@ -37,6 +37,7 @@ COUNTERS = [
     "BTC_MISSES",
     "FENCE_LAST",
     "FENCE_MAX",
+    "RECORDS_LOST",
 ]
 
 
@@ -73,7 +74,8 @@ def register_map(build=DEFAULT_BUILD):
         Register("IRQ_STATUS", 0x020, "W1C", IRQ_MASK, 0, dynamic=True),
         Register("IRQ_ENABLE", 0x024, "RW", IRQ_MASK, 0),
         Register("ERR_INFO", 0x028, "RO", ERR_INFO_MASK, 0, dynamic=True),
-        Register("ERR_TAG", 0x02C, "RO", 0xFFFF, 0, dynamic=True),
+        Register("ERR_TAG", 0x02C, "RO", 0xFFFFFFFF, 0, dynamic=True),
+        Register("ERR_SLOT", 0x030, "RO", 0xFFFF, 0, dynamic=True),
     ]
     for queue in range(RING_COUNT):
         prefix = f"RING{queue}_"
@@ -204,24 +206,28 @@ class RegisterFile:
     def record_written(self, record, lost=False):
         """Apply the end of one record write; lost when its write response was an error.
 
-        A lost record counts once in JOBS_DONE and once in JOBS_FAILED, raises
-        COMPLETION and ERROR, and leaves status 8 with its own status in ERR_INFO.
+        A lost record counts once in JOBS_DONE, JOBS_FAILED and RECORDS_LOST,
+        raises COMPLETION and ERROR, leaves status 8 with its own status in
+        ERR_INFO and its completion-ring index in ERR_SLOT.
         """
         failed = lost or record.status != Status.SUCCESS
         size = self.lookup("CRING_SIZE").offset
         tail = self.lookup("CRING_TAIL").offset
         entries = 1 << min(max(self.values[size] & 0x1F, 1), 16)
-        self.values[tail] = (self.values[tail] + 1) % entries
+        slot = self.values[tail] % entries
+        self.values[tail] = (slot + 1) % entries
         self._count("JOBS_DONE")
         if failed:
             self._count("JOBS_FAILED")
         self.values[0x020] |= IRQ_COMPLETION | (IRQ_ERROR if failed else 0)
         if lost:
+            self._count("RECORDS_LOST")
             self.values[0x028] = err_info(Status.RECORD_LOST, record.queue, record.status)
+            self.values[0x030] = slot
         elif failed:
             self.values[0x028] = err_info(record.status, record.queue)
         if failed:
-            self.values[0x02C] = record.tag & 0xFFFF
+            self.values[0x02C] = (record.tag & 0xFFFF) | (record.ring_index & 0xFFFF) << 16
 
     def _count(self, name):
         offset = self.lookup(name).offset

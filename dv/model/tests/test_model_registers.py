@@ -2,7 +2,7 @@
 
 from sk_model import DEFAULT_BUILD, SMALL_BUILD, RegisterFile, SlotConfig, register_map
 
-UNMAPPED = [0x01C, 0x030, 0x0FC, 0x120 + 0x60 + 0x20, 0x214, 0x2FC, 0x328, 0x338, 0x424, 0x43C, 0x5E4, 0x600, 0xFFC, 0x001, 0x102]
+UNMAPPED = [0x01C, 0x034, 0x0FC, 0x120 + 0x60 + 0x20, 0x214, 0x2FC, 0x32C, 0x338, 0x424, 0x43C, 0x5E4, 0x600, 0xFFC, 0x001, 0x102]
 
 
 def test_reset_values():
@@ -33,7 +33,8 @@ def test_unmapped_addresses():
     registers = RegisterFile()
     mapped = register_map()
     print(f"{len(mapped)} mapped offsets, every other word address answers PSLVERR")
-    assert len(mapped) == 11 + 4 * 8 + 5 + 11 + 8 * 9
+    assert len(mapped) == 12 + 4 * 8 + 5 + 12 + 8 * 9
+    assert mapped[0x030].name == "ERR_SLOT" and mapped[0x328].name == "RECORDS_LOST"
     for offset in list(range(0, 0x1000, 4)) + UNMAPPED:
         data, error = registers.read(offset)
         assert error == (offset not in mapped), hex(offset)
