@@ -29,7 +29,7 @@ from sk_tb.host import (
 from sk_tb.runner import run_cocotb, sim_cases
 
 BURST = 5
-POSITIONS = {"first": 0, "middle": 2, "last": 4}
+POSITIONS = {"first": (0,), "middle": (2,), "last": (4,), "second and third": (1, 2)}
 RESPONSES = ((RESP_SLVERR, "SLVERR"), (RESP_DECERR, "DECERR"))
 CRING_LOG2 = 6
 IRQ_ALL = IRQ_COMPLETION | IRQ_ERROR | (0xF << IRQ_DRAINED_SHIFT)
@@ -53,7 +53,7 @@ CHECKED = (
 
 # Bursts of each ring: failing record slot, and where a bad descriptor sits in ring order
 PLANS = {
-    0: (("first", None), ("middle", None), ("last", None)),
+    0: (("first", None), ("middle", None), ("last", None), ("second and third", None)),
     1: (("first", 0), ("middle", None), ("last", None)),
     2: (("first", None), ("middle", None), ("last", 0)),
     3: (("first", BURST - 1), ("middle", None), ("last", None)),
@@ -123,9 +123,10 @@ class LostRecords:
     async def burst(self, position, bad):
         env = self.env
         host = self.bench.host
-        rotation = (self.queue + list(POSITIONS).index(position)) % 2
-        resp, name = RESPONSES[rotation]
-        label = f"ring {self.queue}: {name} on the {position} of {BURST} records"
+        rotation = self.queue + list(POSITIONS).index(position)
+        failing = [(offset, *RESPONSES[(rotation + number) % 2]) for number, offset in enumerate(POSITIONS[position])]
+        names = " and ".join(dict.fromkeys(name for _, _, name in failing))
+        label = f"ring {self.queue}: {names} on the {position} of {BURST} records"
         if bad is not None:
             label += f", bad descriptor {bad + 1} of {BURST} in ring order"
         print(f"{label}: announcing", flush=True)
@@ -135,9 +136,9 @@ class LostRecords:
         await self.write(REG_COUNTER_CLEAR, 1)
         await self.write(REG_IRQ_ENABLE, IRQ_ERROR if self.queue % 2 else IRQ_ALL)
         first = host.cring_head
-        slot = (first + POSITIONS[position]) % host.cring_size
-        address = host.cring_base + RECORD_BYTES * slot
-        arming = cocotb.start_soon(self.arm(address, resp, lower_pending=POSITIONS[position] > 0))
+        slots = [(first + offset) % host.cring_size for offset, _, _ in failing]
+        addresses = [host.cring_base + RECORD_BYTES * slot for slot in slots]
+        arming = [cocotb.start_soon(self.arm(address, resp, lower_pending=offset > 0)) for address, (offset, resp, _) in zip(addresses, failing)]
         since = env.cycle
 
         # Announce the burst with one doorbell
@@ -161,7 +162,8 @@ class LostRecords:
             if access.error:
                 self.problem(f"{label}: {register} at 0x{offset:03x} answers PSLVERR")
         irq = int(env.dut.irq.value)
-        env.mem.remove_error(await arming)
+        for task in arming:
+            env.mem.remove_error(await task)
         records = await host.collect()
         self.bench.sync()
 
@@ -177,19 +179,20 @@ class LostRecords:
         if irq != int(self.view.irq):
             self.problem(f"{label}: irq {irq} with IRQ_STATUS 0x{observed['IRQ_STATUS']:x}, the model gives {int(self.view.irq)}")
 
-        # Require exactly the intended record write to fail
-        hit = [txn for txn in env.mem.w.log if txn.issue_cycle >= since and txn.id == RECORD_WRITE_ID and txn.resp != RESP_OKAY]
+        # Require exactly the intended record writes to fail
+        hit = [(txn.first_byte, txn.resp) for txn in env.mem.w.log if txn.issue_cycle >= since and txn.id == RECORD_WRITE_ID and txn.resp != RESP_OKAY]
+        wanted = [(address, resp) for address, (_, resp, _) in zip(addresses, failing)]
         lost = [record for record in records if record.write_failed]
         if len(records) != BURST:
             self.problem(f"{label}: {len(records)} records in the completion ring, expected {BURST}")
-        if len(hit) != 1 or hit[0].resp != resp or hit[0].first_byte != address:
-            self.problem(f"{label}: failed record writes {[str(txn) for txn in hit]}, expected one {name} at 0x{address:x}")
-        if [record.slot_index for record in lost] != [slot]:
-            self.problem(f"{label}: records taken from failed writes at slots {[record.slot_index for record in lost]}, expected slot {slot}")
+        if sorted(hit) != sorted(wanted):
+            self.problem(f"{label}: failed record writes (first byte, response) {[(hex(address), resp) for address, resp in hit]}, expected {[(hex(address), resp) for address, resp in wanted]}")
+        if [record.slot_index for record in lost] != slots:
+            self.problem(f"{label}: records taken from failed writes at slots {[record.slot_index for record in lost]}, expected slots {slots}")
         open_jobs = [job.label for job in jobs if job.record is None]
         if open_jobs:
             self.problem(f"{label}: no record for {open_jobs}")
-        if bad == 0 and position == "first" and lost and lost[0].status != Status.BAD_DESCRIPTOR:
+        if bad == 0 and POSITIONS[position] == (0,) and lost and lost[0].status != Status.BAD_DESCRIPTOR:
             self.problem(f"{label}: the lost record is {lost[0]}, so the bad descriptor's record was not the one lost")
 
         # Check that no further record follows and that clearing the bits drops irq
