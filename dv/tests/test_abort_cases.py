@@ -284,6 +284,27 @@ async def abort_with_every_output_issued(dut):
 
 
 @cocotb.test()
+async def abort_just_before_last_response(dut):
+    case = await start_case(dut, 336, "abort just before the last output response")
+    descriptor = case.subject_descriptor(SHORT_QTOK)
+    out_span, lse_span = case.spans(descriptor)
+    case.hold_responses([(out_span[1] - LINE_BYTES, out_span[1]), lse_span])
+    await case.start(descriptor)
+    await poll_until(case.bench, case.all_issued, every=2, timeout_cycles=ISSUE_CYCLES, what="every output write of the subject with its data")
+
+    # Let the held responses go as soon as the abort transfer has ended
+    request, done = await case.abort()
+    case.release()
+    wanted = case.expect(request)
+    await poll_until(case.bench, case.all_answered, every=1, timeout_cycles=ISSUE_CYCLES, what="the last output response of the subject")
+    last = max(txn.done_cycle for txn in case.writes())
+    case.say(f"last output response at cycle {last}, {last - done} cycles after the abort transfer ended")
+    if last < done:
+        case.problem(f"the last output response at cycle {last} came before the abort ended at cycle {done}")
+    await case.finish(wanted, done)
+
+
+@cocotb.test()
 async def abort_with_append_responses_held(dut):
     case = await start_case(dut, 335, "abort with only append responses outstanding")
     seq, descriptor = case.appending_descriptor()
