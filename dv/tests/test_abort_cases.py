@@ -137,7 +137,7 @@ class AbortCase:
         return self.bench.attention(seq, 0, self.rng, qtok=qtok, start=0, end=seq.length)
 
     def appending_descriptor(self):
-        """A step that appends rows to its own sequence; the rows stay out of the host view, because an aborted step must be run again."""
+        """A step that appends rows to its own sequence. The rows stay out of the host view, because an aborted step must be run again."""
         seq = self.bench.host.new_sequence(3, self.config)
         self.bench.host.fill_random(seq, APPEND_TOKENS, self.rng)
         shape = (NEW_ROWS, self.config.head_dim)
