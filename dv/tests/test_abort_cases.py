@@ -25,6 +25,7 @@ STOP_SLACK = 64
 SETTLE_CYCLES = 600
 STALL_CYCLES = 1000
 PAST_WINDOW = 32
+SWEEP_DELAYS = (0, 6, 12, 16, 40)
 SUBJECT_RING = 0
 BYSTANDER_RING = 1
 FILLER_RING = 2
@@ -170,12 +171,12 @@ class AbortCase:
         )
         return request, done
 
-    def expect(self, request):
-        """Statuses the model allows for the subject, from the cycles between its last write response and the abort."""
+    def expect(self, done):
+        """Statuses the model allows for the subject, from the edges between its last write response and the one that ends the abort transfer."""
         writes = self.writes()
         since = None
-        if self.all_answered() and all(txn.done_cycle < request for txn in writes):
-            since = request - max(txn.done_cycle for txn in writes)
+        if self.all_answered() and all(txn.done_cycle <= done for txn in writes):
+            since = done - max(txn.done_cycle for txn in writes)
         self.subject.result = self.bench.engine.after_abort(self.subject.result, since)
         return self.subject.result.statuses
 
@@ -195,6 +196,12 @@ class AbortCase:
             self.problem(f"{self.subject.label}: record {self.subject.record} written while its write responses were held")
 
     async def finish(self, wanted, done):
+        await self.settle(wanted, done)
+        final_check(self.bench, self.problems, self.name)
+        await self.env.finish()
+
+    async def settle(self, wanted, done):
+        """Check the subject and the other context's job once both have their records."""
         await self.bench.wait(jobs=[self.subject, self.bystander])
         status = self.subject.record.status
         if status not in wanted:
@@ -224,8 +231,6 @@ class AbortCase:
         later = await self.bench.submit(SUBJECT_RING, self.bench.attention(seq, 0, self.rng, qtok=1, start=16, end=seq.length), label=f"{self.name}: job announced after the abort")
         await self.bench.wait(jobs=[later])
         self.say(f"subject {self.subject.record.status_name.lower()}, other context {self.bystander.record.status_name.lower()}, record issued at cycle {record.issue_cycle}, last write response at cycle {last}")
-        final_check(self.bench, self.problems, self.name)
-        await self.env.finish()
 
 
 async def start_case(dut, seed, name, cring_log2=None):
@@ -249,7 +254,7 @@ async def abort_with_output_bursts_to_issue(dut):
     request, done = await case.abort()
     if covered([txn for txn in case.writes() if txn.valid_cycle <= done]) >= case.wanted_lines():
         case.problem("every output line was issued by the abort, so the case was not produced")
-    wanted = case.expect(request)
+    wanted = case.expect(done)
 
     # Keep the responses held well past the slack
     await case.env.cycles(SETTLE_CYCLES)
@@ -274,7 +279,7 @@ async def abort_with_every_output_issued(dut):
     request, done = await case.abort()
     if all(txn.done_cycle is not None for txn in case.writes()):
         case.problem("every output response had come before the abort, so the case was not produced")
-    wanted = case.expect(request)
+    wanted = case.expect(done)
 
     await case.env.cycles(SETTLE_CYCLES)
     case.check_stop(done)
@@ -295,13 +300,38 @@ async def abort_just_before_last_response(dut):
     # Let the held responses go as soon as the abort transfer has ended
     request, done = await case.abort()
     case.release()
-    wanted = case.expect(request)
+    wanted = case.expect(done)
     await poll_until(case.bench, case.all_answered, every=1, timeout_cycles=ISSUE_CYCLES, what="the last output response of the subject")
     last = max(txn.done_cycle for txn in case.writes())
     case.say(f"last output response at cycle {last}, {last - done} cycles after the abort transfer ended")
     if last < done:
         case.problem(f"the last output response at cycle {last} came before the abort ended at cycle {done}")
     await case.finish(wanted, done)
+
+
+@cocotb.test()
+async def abort_swept_after_last_response(dut):
+    case = await start_case(dut, 337, "abort swept after the last output response")
+    for delay in SWEEP_DELAYS:
+        descriptor = case.subject_descriptor(SHORT_QTOK)
+        out_span, lse_span = case.spans(descriptor)
+        case.hold_responses([(out_span[1] - LINE_BYTES, out_span[1]), lse_span])
+        await case.start(descriptor)
+        await poll_until(case.bench, case.all_issued, every=2, timeout_cycles=ISSUE_CYCLES, what="every output write of the subject with its data")
+
+        # Release the last responses, then abort a set number of cycles after the last one
+        case.release()
+        await poll_until(case.bench, case.all_answered, every=1, timeout_cycles=ISSUE_CYCLES, what="the last output response of the subject")
+        if delay:
+            await case.env.cycles(delay)
+        request, done = await case.abort()
+        last = max(txn.done_cycle for txn in case.writes())
+        wanted = case.expect(done)
+        names = " or ".join(Status(code).name.lower() for code in sorted(wanted))
+        case.say(f"abort transfer ended {done - last} edges after the last output response, the model allows {names}")
+        await case.settle(wanted, done)
+    final_check(case.bench, case.problems, case.name)
+    await case.env.finish()
 
 
 @cocotb.test()
@@ -317,7 +347,7 @@ async def abort_with_append_responses_held(dut):
 
     await poll_until(case.bench, lambda: case.appends() and all(case.data_sent(txn) for txn in case.appends()) and outputs_answered(), every=2, timeout_cycles=ISSUE_CYCLES, what="the append writes with their data and the output responses")
     request, done = await case.abort()
-    wanted = case.expect(request)
+    wanted = case.expect(done)
 
     await case.env.cycles(SETTLE_CYCLES)
     case.check_stop(done)
@@ -346,7 +376,7 @@ async def abort_after_last_response_with_record_held(dut):
     last = max(txn.done_cycle for txn in case.writes())
     if request - last < PAST_WINDOW:
         case.problem(f"the last output response at cycle {last} came less than {PAST_WINDOW} cycles before the abort at cycle {request}")
-    wanted = case.expect(request)
+    wanted = case.expect(done)
 
     # Keep the record address refused for a while after the abort
     await case.env.cycles(STALL_CYCLES)
@@ -374,7 +404,7 @@ async def abort_after_last_response_with_completion_ring_full(dut):
     await poll_until(bench, case.all_answered, every=2, timeout_cycles=ISSUE_CYCLES, what="the last output response of the subject")
     await case.env.cycles(PAST_WINDOW)
     request, done = await case.abort()
-    wanted = case.expect(request)
+    wanted = case.expect(done)
     await case.env.cycles(STALL_CYCLES)
     tail = await case.env.apb.read(REG_CRING_TAIL)
     if tail != size - 1:
