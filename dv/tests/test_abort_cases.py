@@ -137,9 +137,9 @@ class AbortCase:
         seq = self.subject_seq
         return self.bench.attention(seq, 0, self.rng, qtok=qtok, start=0, end=seq.length)
 
-    def appending_descriptor(self):
+    def appending_descriptor(self, sequence=3):
         """A step that appends rows to its own sequence. The rows stay out of the host view, because an aborted step must be run again."""
-        seq = self.bench.host.new_sequence(3, self.config)
+        seq = self.bench.host.new_sequence(sequence, self.config)
         self.bench.host.fill_random(seq, APPEND_TOKENS, self.rng)
         shape = (NEW_ROWS, self.config.head_dim)
         rows = (to_bf16_bits(self.rng.standard_normal(shape)), to_bf16_bits(self.rng.standard_normal(shape)))
@@ -309,29 +309,46 @@ async def abort_just_before_last_response(dut):
     await case.finish(wanted, done)
 
 
-@cocotb.test()
-async def abort_swept_after_last_response(dut):
-    case = await start_case(dut, 337, "abort swept after the last output response")
-    for delay in SWEEP_DELAYS:
-        descriptor = case.subject_descriptor(SHORT_QTOK)
-        out_span, lse_span = case.spans(descriptor)
-        case.hold_responses([(out_span[1] - LINE_BYTES, out_span[1]), lse_span])
-        await case.start(descriptor)
-        await poll_until(case.bench, case.all_issued, every=2, timeout_cycles=ISSUE_CYCLES, what="every output write of the subject with its data")
+async def sweep_after_last_response(case, appending):
+    """Abort a fresh subject at several distances after its last write response, the last append response when appending."""
+    for number, delay in enumerate(SWEEP_DELAYS):
+        seq = None
+        if appending:
+            seq, descriptor = case.appending_descriptor(sequence=10 + number)
+            case.env.mem.hold_writes({APPEND_WRITE_ID}, data=False, responses=True)
+        else:
+            descriptor = case.subject_descriptor(SHORT_QTOK)
+            out_span, lse_span = case.spans(descriptor)
+            case.hold_responses([(out_span[1] - LINE_BYTES, out_span[1]), lse_span])
+        await case.start(descriptor, seq)
+        await poll_until(case.bench, case.all_issued, every=2, timeout_cycles=ISSUE_CYCLES, what="every write of the subject with its data")
 
         # Release the last responses, then abort a set number of cycles after the last one
         case.release()
-        await poll_until(case.bench, case.all_answered, every=1, timeout_cycles=ISSUE_CYCLES, what="the last output response of the subject")
+        case.env.mem.release_writes()
+        await poll_until(case.bench, case.all_answered, every=1, timeout_cycles=ISSUE_CYCLES, what="the last write response of the subject")
         if delay:
             await case.env.cycles(delay)
         request, done = await case.abort()
         last = max(txn.done_cycle for txn in case.writes())
         wanted = case.expect(done)
         names = " or ".join(Status(code).name.lower() for code in sorted(wanted))
-        case.say(f"abort transfer ended {done - last} edges after the last output response, the model allows {names}")
+        case.say(f"abort transfer ended {done - last} edges after the last write response, the model allows {names}")
         await case.settle(wanted, done)
     final_check(case.bench, case.problems, case.name)
     await case.env.finish()
+
+
+@cocotb.test()
+async def abort_swept_after_last_response(dut):
+    case = await start_case(dut, 337, "abort swept after the last output response")
+    await sweep_after_last_response(case, appending=False)
+
+
+@cocotb.test()
+async def abort_swept_after_last_append_response(dut):
+    case = await start_case(dut, 338, "abort swept after the last append response")
+    await sweep_after_last_response(case, appending=True)
 
 
 @cocotb.test()
