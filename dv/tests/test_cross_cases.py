@@ -1017,7 +1017,7 @@ async def error_registers_for_decode_and_record_errors(dut):
     await wait_records(bench, 1)
     state = await error_state(bench)
     say(f"after a decode error: {describe(state)}")
-    expect(state, "after a decode error", IRQ_STATUS=IRQ_COMPLETION | IRQ_ERROR, irq=1, ERR_INFO=int(Status.DECODE_ERROR) | (2 << 8), ERR_TAG=job.tag, JOBS_DONE=2, JOBS_FAILED=1)
+    expect(state, "after a decode error", IRQ_STATUS=IRQ_COMPLETION | IRQ_ERROR, irq=1, ERR_INFO=int(Status.DECODE_ERROR) | (2 << 8), ERR_TAG=job.tag | (job.index << 16), JOBS_DONE=2, JOBS_FAILED=1)
     await take_records(bench)
 
     # Clear the bits one at a time, and mask ERROR
@@ -1032,7 +1032,7 @@ async def error_registers_for_decode_and_record_errors(dut):
     await wait_records(bench, 1)
     await env.apb.write(REG_IRQ_STATUS, IRQ_COMPLETION)
     state = await error_state(bench)
-    expect(state, "masked ERROR", IRQ_STATUS=IRQ_ERROR, irq=0, ERR_INFO=int(Status.DECODE_ERROR) | (3 << 8), ERR_TAG=job.tag, JOBS_DONE=3, JOBS_FAILED=2)
+    expect(state, "masked ERROR", IRQ_STATUS=IRQ_ERROR, irq=0, ERR_INFO=int(Status.DECODE_ERROR) | (3 << 8), ERR_TAG=job.tag | (job.index << 16), JOBS_DONE=3, JOBS_FAILED=2)
     await env.apb.write(REG_IRQ_ENABLE, enable)
     state = await error_state(bench)
     expect(state, "ERROR unmasked", irq=1)
@@ -1049,7 +1049,7 @@ async def error_registers_for_decode_and_record_errors(dut):
     await take_records(bench)
     last = max(jobs[:2], key=lambda job: (job.record.slot_index - jobs[0].record.slot_index) % bench.host.cring_size)
     say(f"after two decode errors and a success: {describe(state)}, last failing record from ring {last.queue}")
-    expect(state, "after two decode errors and a success", ERR_INFO=int(Status.DECODE_ERROR) | (last.queue << 8), ERR_TAG=last.tag, JOBS_DONE=6, JOBS_FAILED=4)
+    expect(state, "after two decode errors and a success", ERR_INFO=int(Status.DECODE_ERROR) | (last.queue << 8), ERR_TAG=last.tag | (last.index << 16), JOBS_DONE=6, JOBS_FAILED=4)
     await env.apb.write(REG_IRQ_STATUS, 0xFF)
 
     # Aborted, stale and rejected records set the registers too
@@ -1071,7 +1071,7 @@ async def error_registers_for_decode_and_record_errors(dut):
         await take_records(bench)
         status = Status(job.result.record.status)
         say(f"after a record with {status.name.lower()}: {describe(state)}")
-        expect(state, f"after {job.label}", IRQ_STATUS=IRQ_COMPLETION | IRQ_ERROR, ERR_INFO=int(status) | (queue << 8), ERR_TAG=job.tag, JOBS_DONE=before["JOBS_DONE"] + 1, JOBS_FAILED=before["JOBS_FAILED"] + 1)
+        expect(state, f"after {job.label}", IRQ_STATUS=IRQ_COMPLETION | IRQ_ERROR, ERR_INFO=int(status) | (queue << 8), ERR_TAG=job.tag | (job.index << 16), JOBS_DONE=before["JOBS_DONE"] + 1, JOBS_FAILED=before["JOBS_FAILED"] + 1)
         await env.apb.write(REG_IRQ_STATUS, 0xFF)
     await bench.host.set_ring_control(1, 0)
 

@@ -192,14 +192,14 @@ async def bad_descriptors(dut):
     assert good.record.status == Status.SUCCESS
     assert bench.host.irq_seen & IRQ_ERROR, "no ERROR interrupt"
 
-    # ERR_INFO and ERR_TAG name the last failed record
+    # ERR_INFO and ERR_TAG name the last failed record and its ring index
     last = await bench.submit(2, raw_descriptor(0x42, 0xBEEF), label="opcode 0x42 alone")
     await bench.wait()
     bench.check()
     info = await env.apb.read(REG_ERR_INFO)
     tag = await env.apb.read(REG_ERR_TAG)
     assert info == (Status.BAD_DESCRIPTOR | (2 << 8)), f"ERR_INFO 0x{info:x}"
-    assert tag == 0xBEEF, f"ERR_TAG 0x{tag:x}"
+    assert tag == 0xBEEF | (last.index << 16), f"ERR_TAG 0x{tag:x}, expected tag 0xBEEF and ring index {last.index}"
     bench.log.info("ERR_INFO 0x%x and ERR_TAG 0x%x name %s", info, tag, last.label)
     await env.finish()
 
