@@ -1248,11 +1248,11 @@ async def abort_with_copy_compress_and_invalidate(dut):
 
 OLD_WEIGHTS = (3, 1, 1, 1)
 NEW_WEIGHTS = (1, 0, 2, 4)
-WRR_JOBS = 24
+WRR_JOBS = 32
+WRR_TOKENS = 16
 WRR_WARMUP = 6
 WRR_TRANSITION = 12
 WRR_ROUNDS = 2
-WRR_READ_GAP = 0.5
 
 
 def effective(weights):
@@ -1290,11 +1290,9 @@ async def weights_rewritten_while_busy(dut):
     for queue in range(RING_COUNT):
         await bench.host.setup_ring(queue, 6, OLD_WEIGHTS[queue])
 
-    # Slow the jobs so that a ring's next descriptor arrives before its next turn
-    tokens = max(32, bench.build.lanes // 8)
-    env.mem.configure_reads(rvalid_gap=WRR_READ_GAP)
+    # Run single-page jobs at the usual memory settings
     seq = bench.host.new_sequence(1, config)
-    bench.host.fill_random(seq, tokens, rng)
+    bench.host.fill_random(seq, WRR_TOKENS, rng)
 
     # Fill every ring, then enable
     jobs = []
