@@ -68,6 +68,7 @@ REPORT_EVERY = 30
 FAST_READS = ReadPortConfig(latency=1)
 STEP_RING_LOG2 = (1, 2, 3, 4)
 STEP_JOBS = (5, 7, 9, 12)
+FIRST_RING_JOBS = 3
 
 
 def say(bench, text):
@@ -152,7 +153,8 @@ class AheadCase:
         head = await self.head(queue)
         status = await self.status(queue)
         say(self.bench, f"{what}: ring {queue} HEAD {head}, STATUS 0x{status:x}")
-        if head != index:
+        size = self.host.ring_size[queue]
+        if head % size != index % size:
             self.problems.append(f"{what}: ring {queue} HEAD reads {head}, expected {index}")
         if bool(status & RING_STATUS_EMPTY) != empty:
             self.problems.append(f"{what}: ring {queue} STATUS 0x{status:x}, expected EMPTY {int(empty)}")
@@ -722,12 +724,12 @@ async def base_and_size_change_on_empty_ring(dut):
     env, bench, host = case.env, case.bench, case.host
     queue = 2
 
-    first = await case.jobs(queue, 3, "job before the change")
+    first = await case.jobs(queue, FIRST_RING_JOBS, "job before the change")
     await service_until(bench, lambda: all(job.record is not None for job in first), what="the jobs before the change")
-    await case.expect_head(queue, 3, True, "ring before the change")
+    await case.expect_head(queue, FIRST_RING_JOBS, True, "ring before the change")
 
-    # Move the empty ring to a new base with 8, then 4 entries, announcing enough to wrap each size
-    for size_log2, count in ((3, 7), (2, 3)):
+    # Move the empty ring to a new base with 8 entries, HEAD below 8, then with 4 entries, HEAD above 4
+    for size_log2, counts in ((3, (7, 3)), (2, (3,))):
         size = 1 << size_log2
         base = host.buffers.alloc(size * DESCRIPTOR_BYTES)
         old, old_size = host.rings[queue], host.ring_size[queue]
@@ -736,14 +738,19 @@ async def base_and_size_change_on_empty_ring(dut):
         await env.apb.write(ring_register(queue, RING_BASE_HI), base >> 32)
         await env.apb.write(ring_register(queue, RING_SIZE), size_log2)
         changed = env.cycle
+        status = await case.status(queue)
+        if not status & RING_STATUS_EMPTY:
+            case.problems.append(f"ring {queue} STATUS 0x{status:x} right after its SIZE changed to {size_log2} on an empty ring")
         host.rings[queue] = base
         host.ring_size[queue] = size
         host.tails[queue] %= size
         host.heads[queue] %= size
         case.regions.append((base, size))
         say(bench, f"ring {queue} moved from 0x{old:x} to 0x{base:x} with {size} entries at cycle {changed}, HEAD {host.heads[queue]}")
-        jobs = await case.jobs(queue, count, f"job after the change to {size} entries")
-        await service_until(bench, lambda: all(job.record is not None for job in jobs), what=f"the jobs on the ring of {size} entries")
+        jobs = []
+        for count in counts:
+            jobs += await case.jobs(queue, count, f"job after the change to {size} entries")
+            await service_until(bench, lambda: all(job.record is not None for job in jobs), what=f"the jobs on the ring of {size} entries")
         stale = [txn for txn in env.mem.r0.transactions(old, old + DESCRIPTOR_BYTES * old_size, ids={CONTROL_READ_ID}) if txn.valid_cycle > changed]
         if stale:
             case.problems.append(f"descriptor read at the old base after the change to 0x{base:x}: {stale[0]}")
