@@ -504,7 +504,7 @@ async def abort_with_descriptors_read_ahead(dut):
     await case.control(queue, 0)
     await service_until(bench, lambda: all(job.record is not None for job in late), what="the jobs announced after the abort")
 
-    # Abort a ring with a full job table on held pages and more descriptors read ahead behind it
+    # Abort a ring with jobs dispatched on held pages and more descriptors read ahead behind them
     held = case.sequence(HELD_TOKENS)
     case.hold_sequence(held)
     running = await case.jobs(queue, JOB_TABLE_ENTRIES + DESC_AHEAD + 2, "running ring job", seq=held)
@@ -538,6 +538,29 @@ async def abort_with_descriptors_read_ahead(dut):
     for job in late:
         if job.record.status != Status.SUCCESS:
             case.problems.append(f"{job.label}: {job.record.status_name}, expected SUCCESS")
+
+    # Abort with ENABLE clear, some descriptors read ahead before it and some announced after it
+    await case.control(queue, RING_CTRL_PAUSE)
+    before = await case.jobs(queue, 3, "job read ahead before ENABLE was cleared")
+    await env.cycles(READ_SETTLE)
+    await env.apb.write(REG_CTRL, 0)
+    after = await case.jobs(queue, 3, "job announced with ENABLE clear")
+    other = await case.jobs(0, 1, "ring 0 job announced with ENABLE clear")
+    await env.cycles(READ_SETTLE)
+    say(bench, f"ENABLE clear: {len(case.read_slots(before + after))} of {len(before + after)} descriptors of ring {queue} read before the abort")
+    for job in before + after:
+        job.allowed = {Status.ABORTED}
+    cycle = await case.control(queue, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+    await service_until(bench, lambda: all(job.record is not None for job in before + after), what="the records of the abort with ENABLE clear")
+    await case.settle()
+    for job in before + after:
+        if job.record.status != Status.ABORTED:
+            case.problems.append(f"{job.label}: {job.record.status_name} after the abort at cycle {cycle} with ENABLE clear, expected ABORTED")
+    case.check_not_dispatched(before + after, "although its ring was aborted with ENABLE clear")
+    case.check_not_started(other, "with ENABLE clear")
+    await case.expect_head(queue, case.host.tails[queue], True, "ring aborted with ENABLE clear")
+    await env.apb.write(REG_CTRL, CTRL_ENABLE)
+    await case.control(queue, 0)
     await case.finish("abort with descriptors read ahead")
 
 
