@@ -5,19 +5,23 @@ from collections import defaultdict
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
 from helpers_ext import final_check, frame_span, head_dim_for_build, poll_until, service_until, start_bench
 
 from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
-from sk_tb.bench import CONTROL_READ_ID, KV_READ_IDS, build_params, targets_apply
+from sk_tb.bench import CONTROL_READ_ID, KV_READ_IDS, RECORD_WRITE_ID, build_params, targets_apply
 from sk_tb.env import streaming_read_config
 from sk_tb.host import (
     CTRL_ENABLE,
     DESCRIPTOR_BYTES,
+    IRQ_COMPLETION,
+    IRQ_ERROR,
     IRQ_DRAINED_SHIFT,
     LINE_BYTES,
     RECORD_BYTES,
     REG_CRING_TAIL,
     REG_CTRL,
+    REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
     REG_JOBS_DONE,
     RING_BASE_HI,
@@ -50,8 +54,9 @@ READ_SETTLE = 800
 QUIET_CYCLES = 800
 HOLD_CYCLES = 1200
 ENABLE_SLACK = 4
+DRAIN_END_SWEEP = 14
 
-# Weighted shares
+# Weighted round-robin
 FIRST_WEIGHTS = (3, 1, 1, 1)
 SECOND_WEIGHTS = (1, 2, 4, 8)
 SHARE_TOLERANCE = 0.05
@@ -417,13 +422,12 @@ async def weight_shares(dut, seed, tokens, window, backlog, finish_by_abort):
     await env.apb.write(REG_CTRL, CTRL_ENABLE)
     enabled = env.cycle
 
-    # First weights
-    # Skip the first job-table's worth of dispatches, taken before every ring had a descriptor read
+    # Measure the first weights, skipping a job-table's worth of dispatches taken before every ring had a descriptor read
     await run.wait_dispatches(JOB_TABLE_ENTRIES + window, enabled)
     first = run.window(enabled, JOB_TABLE_ENTRIES, window)
     low_first = list(run.lowest)
 
-    # Second weights, written while every ring is backlogged
+    # Write the second weights while every ring is backlogged
     changed = env.cycle
     for queue in range(RING_COUNT):
         await env.apb.write(ring_register(queue, RING_WEIGHT), SECOND_WEIGHTS[queue])
@@ -432,7 +436,8 @@ async def weight_shares(dut, seed, tokens, window, backlog, finish_by_abort):
     run.phase_counts = [0] * RING_COUNT
     say(bench, f"weights {SECOND_WEIGHTS} written between cycles {changed} and {written}")
     run.lowest = [backlog] * RING_COUNT
-    # Skip a job-table's worth of Q reads, which may belong to dispatches under the old weights
+
+    # Measure them, skipping a job-table's worth of Q reads that may belong to dispatches under the old weights
     await run.wait_dispatches(JOB_TABLE_ENTRIES + window, written)
     second = run.window(written, JOB_TABLE_ENTRIES, window)
     low_second = list(run.lowest)
@@ -897,6 +902,89 @@ async def pause_and_drain_together(dut):
     for name, writes, ahead in rounds:
         await DrainRound(case, name, writes, ahead).run()
     await case.finish("PAUSE and DRAIN together")
+
+
+class EdgeWatch:
+    """Edges at which CTRL writes of one ring end and at which irq is first seen high, counted on the pins.
+
+    Values sampled in the read-only phase after edge n were driven after edge n, so a transfer
+    seen complete there ends at edge n + 1, and irq seen high there was raised at edge n or earlier.
+    """
+
+    def __init__(self, dut, queue):
+        self.dut = dut
+        self.address = ring_register(queue, RING_CTRL)
+        self.edge = 0
+        self.writes = []
+        self.irq_edge = None
+        self.task = cocotb.start_soon(self.run())
+
+    def arm(self):
+        self.writes = []
+        self.irq_edge = None
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.edge += 1
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value) and int(dut.apb_pwrite.value):
+                if int(dut.apb_paddr.value) == self.address:
+                    self.writes.append((self.edge + 1, int(dut.apb_pwdata.value)))
+            if self.irq_edge is None and int(dut.irq.value):
+                self.irq_edge = self.edge
+
+    def stop(self):
+        self.task.cancel()
+
+
+@cocotb.test()
+async def drain_end_against_pause_write(dut):
+    case = await start_case(dut, 411, write_config=WritePortConfig(b_latency=2))
+    env, bench = case.env, case.bench
+    queue = 3
+    watch = EdgeWatch(dut, queue)
+    await env.apb.write(REG_IRQ_ENABLE, 1 << (IRQ_DRAINED_SHIFT + queue))
+    outcomes = []
+
+    for delay in range(DRAIN_END_SWEEP):
+        # Hold the record's response, so that the drain ends a fixed time after its release
+        env.mem.hold_writes({RECORD_WRITE_ID}, data=False, responses=True)
+        mark = len(env.mem.w.log)
+        job = (await case.jobs(queue, 1, f"drain end sweep {delay}: job"))[0]
+        await case.control(queue, RING_CTRL_DRAIN)
+        await poll_until(bench, lambda: any(txn.id == RECORD_WRITE_ID and txn.first_cycle is not None for txn in env.mem.w.log[mark:]), what="the record write with its response held")
+        await env.cycles(HOLD_CYCLES // 4)
+
+        # Release the response, then clear PAUSE some cycles later
+        watch.arm()
+        env.mem.release_writes()
+        await env.cycles(delay)
+        await env.apb.write(ring_register(queue, RING_CTRL), 0)
+        await poll_until(bench, lambda: watch.irq_edge is not None, every=4, what="DRAINED on irq")
+        await env.cycles(8)
+        control = await env.apb.read(ring_register(queue, RING_CTRL))
+        cleared = [edge for edge, value in watch.writes if not value & RING_CTRL_PAUSE][-1]
+        offset = cleared - watch.irq_edge
+        outcomes.append(offset)
+        say(bench, f"drain end sweep {delay}: PAUSE cleared at edge {cleared}, DRAINED at edge {watch.irq_edge}, CTRL 0x{control:x} after")
+
+        # Accept either outcome one edge after DRAINED shows, because the edge at which a CTRL write takes effect is not given
+        wanted = offset <= 0 if offset != 1 else bool(control & RING_CTRL_PAUSE)
+        if bool(control & RING_CTRL_PAUSE) != wanted:
+            case.problems.append(f"CTRL 0x{control:x} after a PAUSE-clearing write ended {cleared - watch.irq_edge} edges after the drain ended, expected PAUSE {int(wanted)}")
+
+        # Resume for the next step
+        await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + queue))
+        await case.control(queue, 0)
+        await service_until(bench, lambda: job.record is not None, what=f"drain end sweep {delay}: the record")
+    watch.stop()
+    say(bench, f"PAUSE-clearing writes ended at {sorted(set(outcomes))} edges from the end of the drain")
+    if 0 not in outcomes:
+        case.problems.append(f"no PAUSE-clearing write ended at the edge that ended the drain (offsets {sorted(set(outcomes))}), so the same-cycle rule was not reached")
+    await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR | (0xF << IRQ_DRAINED_SHIFT))
+    await case.finish("drain end against a PAUSE write")
 
 
 @pytest.mark.sim
