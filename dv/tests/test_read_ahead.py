@@ -66,7 +66,8 @@ LONG_WINDOW = 60
 LONG_WINDOW_OTHER_BUILDS = 30
 SHORT_BACKLOG = 12
 LONG_BACKLOG = 10
-FEED_GAP = 64
+SHORT_FEED_GAP = 64
+LONG_FEED_GAP = 1024
 REPORT_EVERY = 30
 
 # Descriptor reads answered after one cycle, so that a read beyond TAIL would show at once
@@ -336,9 +337,10 @@ async def start_case(dut, seed, tokens=PAGE_TOKENS, **bench_args):
 class ShareRun(AheadCase):
     """Every ring kept backlogged by doorbells written ahead, with dispatch seen through the first Q read of each job."""
 
-    def __init__(self, env, bench, config, rng, backlog):
+    def __init__(self, env, bench, config, rng, backlog, gap):
         super().__init__(env, bench, config, rng)
         self.backlog = backlog
+        self.gap = gap
         self.feeding = False
         self.order = []
         self.lowest = None
@@ -369,7 +371,7 @@ class ShareRun(AheadCase):
                     await self.announce(queue)
             await self.bench.collect()
             self.scan_q_reads()
-            await self.env.cycles(FEED_GAP)
+            await self.env.cycles(self.gap)
 
     async def wait_dispatches(self, count, after=0):
         deadline = self.env.cycle + 4_000_000
@@ -402,13 +404,13 @@ class ShareRun(AheadCase):
             run = 1
 
 
-async def weight_shares(dut, seed, tokens, window, backlog, finish_by_abort):
+async def weight_shares(dut, seed, tokens, window, backlog, gap, finish_by_abort):
     env, bench = await start_bench(dut, read_config=streaming_read_config(), write_config=WritePortConfig(b_latency=16, b_latency_jitter=48), enable=False)
     config = SlotConfig(head_dim=head_dim_for_build(128), group=8, page=16)
     await bench.program_slot(0, config)
     for queue in range(RING_COUNT):
         await bench.host.setup_ring(queue, SHARE_RING_LOG2, FIRST_WEIGHTS[queue])
-    run = ShareRun(env, bench, config, np.random.default_rng(seed), backlog)
+    run = ShareRun(env, bench, config, np.random.default_rng(seed), backlog, gap)
     if tokens != PAGE_TOKENS:
         run.shared = run.sequence(tokens)
     say(bench, f"decode jobs of {tokens} tokens, D={config.head_dim} G=8, {window} dispatches per weight set, backlog {backlog} per ring")
@@ -467,13 +469,13 @@ async def weight_shares(dut, seed, tokens, window, backlog, finish_by_abort):
 
 @cocotb.test()
 async def weight_shares_single_page(dut):
-    await weight_shares(dut, 401, PAGE_TOKENS, SHORT_WINDOW, SHORT_BACKLOG, finish_by_abort=False)
+    await weight_shares(dut, 401, PAGE_TOKENS, SHORT_WINDOW, SHORT_BACKLOG, SHORT_FEED_GAP, finish_by_abort=False)
 
 
 @cocotb.test()
 async def weight_shares_long_jobs(dut):
     window = LONG_WINDOW if targets_apply(build_params()) else LONG_WINDOW_OTHER_BUILDS
-    await weight_shares(dut, 402, LONG_TOKENS, window, LONG_BACKLOG, finish_by_abort=True)
+    await weight_shares(dut, 402, LONG_TOKENS, window, LONG_BACKLOG, LONG_FEED_GAP, finish_by_abort=True)
 
 
 # Read-ahead rules
