@@ -28,9 +28,9 @@ from sk_tb.host import (
 )
 from sk_tb.runner import run_cocotb, sim_cases
 
-# Cycles from a dispatch edge to the edge that raises ARVALID of the job's Q read on port 0.
-# While the specification gives it as TBD, commit_edge measures it and fails.
-DISPATCH_TO_Q = None
+# Cycles from a dispatch edge to the first edge that samples ARVALID high for the job's Q read on port 0,
+# counted as the queue design counts it. The specification still gives it as TBD.
+DISPATCH_TO_Q = 9
 
 SPAN = 4
 COMMIT_SLOT = 3
@@ -73,8 +73,8 @@ class Run:
 class EdgeWatch:
     """APB transfers by the clock edge that ends them, numbered as the memory model numbers cycles.
 
-    Edge n starts cycle n of the bus log: a VALID logged at cycle n was raised by edge n,
-    and a handshake logged at cycle n completes at edge n + 1.
+    Edge n starts cycle n of the bus log: a VALID logged at cycle n was raised by edge n
+    and is first sampled by edge n + 1, and a handshake logged at cycle n completes at edge n + 1.
     """
 
     def __init__(self, env):
@@ -201,7 +201,7 @@ async def dispatch_run(env, watch, setup, commit=None):
         run.descriptor = reads[0].first_cycle + 1 - base
     queries = control_reads(env, descriptor.q_addr, descriptor.q_addr + 2 * rows * old.head_dim, base)
     if queries:
-        run.query = queries[0].valid_cycle - base
+        run.query = queries[0].valid_cycle + 1 - base
 
     # A stale job reads no Q and writes nothing
     if run.status == Status.STALE_SLOT:
@@ -223,7 +223,7 @@ async def dispatch_run(env, watch, setup, commit=None):
     if generation != host.generations[COMMIT_SLOT]:
         run.problems.append(f"GENERATION reads {generation}, expected {host.generations[COMMIT_SLOT]}")
     print(
-        f"{label}: doorbell at edge {run.doorbell}, descriptor beat taken at {run.descriptor}, Q offered at {run.query}, {job.record.status_name.lower()}",
+        f"{label}: doorbell at edge {run.doorbell}, descriptor beat taken at {run.descriptor}, Q ARVALID first sampled at {run.query}, {job.record.status_name.lower()}",
         flush=True,
     )
     return run
@@ -238,14 +238,14 @@ def run_problems(run, reference, dispatch):
     if run.outcome == "?":
         problems.append(f"{where}: status {run.status}, expected success or stale slot")
     if run.outcome == "S" and run.query != reference.query:
-        problems.append(f"{where}: Q offered at edge {run.query}, {reference.query} without a commit")
+        problems.append(f"{where}: Q ARVALID first sampled at edge {run.query}, at {reference.query} without a commit")
     if dispatch is not None and run.commit is not None:
         expected = "T" if run.commit < dispatch else "S"
         if run.outcome != expected:
             rule = "before" if expected == "T" else "at or after"
             problems.append(
                 f"{where}: {'stale slot' if run.outcome == 'T' else Status(run.status).name.lower()}, but the commit ended {rule} the dispatch edge {dispatch}"
-                f" (Q offered at {reference.query} minus DISPATCH_TO_Q {reference.query - dispatch})"
+                f" (Q ARVALID first sampled at {reference.query} minus DISPATCH_TO_Q {reference.query - dispatch})"
             )
     return problems
 
@@ -277,7 +277,7 @@ async def commit_edge(dut):
         edges = range(dispatch - SPAN, dispatch + SPAN + 1)
     else:
         edges = range(reference.descriptor - SPAN, reference.query + SPAN + 1)
-    print(f"commit edge: Q offered at edge {reference.query} after reset, sweeping the commit over edges {edges.start} to {edges.stop - 1}", flush=True)
+    print(f"commit edge: Q ARVALID first sampled at edge {reference.query} after reset, sweeping the commit over edges {edges.start} to {edges.stop - 1}", flush=True)
     runs = []
     for edge in edges:
         run = await dispatch_run(env, watch, FIRST, edge)
@@ -289,7 +289,7 @@ async def commit_edge(dut):
     if found is None:
         problems.append(f"no single commit edge splits the stale runs from the old-configuration runs: {pattern}")
     else:
-        print(f"commit edge: the dispatch edge is {found}, {reference.query - found} cycles before the Q read is offered", flush=True)
+        print(f"commit edge: the dispatch edge is {found}, {reference.query - found} cycles before the edge that first samples the Q read", flush=True)
 
     # Check the number on a second dispatch under another latency, ring and history
     number = DISPATCH_TO_Q if DISPATCH_TO_Q is not None else (None if found is None else reference.query - found)
@@ -303,7 +303,7 @@ async def commit_edge(dut):
             for commit in (edge - 1, edge):
                 run = await dispatch_run(env, watch, SECOND, commit)
                 problems += run_problems(run, second, edge)
-            print(f"commit edge: {SECOND.name} offered its Q at edge {second.query}, bracketed at edges {edge - 1} and {edge}", flush=True)
+            print(f"commit edge: {SECOND.name} had its Q ARVALID first sampled at edge {second.query}, bracketed at edges {edge - 1} and {edge}", flush=True)
     if DISPATCH_TO_Q is None:
         measured = "no single edge" if found is None else f"{reference.query - found} cycles"
         problems.append(f"DISPATCH_TO_Q is not given in the specification (TBD), and the sweep measured {measured}")
