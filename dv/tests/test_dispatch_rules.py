@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.triggers import ReadOnly, RisingEdge
-from helpers_ext import head_dim_for_build
+from helpers_ext import head_dim_for_build, record_write
 
 from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
 from sk_tb.bench import CONTROL_READ_ID, OUTPUT_WRITE_ID, POISON, Bench, model_slot
@@ -37,6 +37,7 @@ COMMIT_SLOT = 3
 WARM_SLOT = 6
 RUN_SEED = 61
 LSE_MINUS_INFINITY = 0xFF800000
+Q_DELAY = 1500
 
 
 @dataclass(frozen=True)
@@ -436,6 +437,25 @@ async def query_reads_of_masked_rows(dut):
 
     await bench.wait()
     await host.wait_idle()
+
+    # Hold ARREADY of port 0 behind one burst and delay the Q data, so that an empty-range job can finish before its Q load
+    config = configs[2]
+    descriptor = host.attention_job(sequences[2], 2, query_bits(rng, config, 8, range(8)), 20, 20, 20)
+    limit = env.mem.r0.config.max_outstanding
+    env.mem.r0.config.max_outstanding = 1
+    delay = env.mem.add_delay(descriptor.q_addr, 2 * MAX_ROWS * config.head_dim, Q_DELAY, port="r0")
+    job = await bench.submit(0, descriptor, label="empty range of 64 rows behind a held ARREADY")
+    bench.expect_status(job, Status.SUCCESS)
+    checked.append((job, 8 * config.group, config.head_dim, True, list(range(8 * config.group))))
+    await bench.wait(jobs=[job])
+    await host.wait_idle()
+    while env.mem.busy():
+        await env.cycles(16)
+    env.mem.r0.config.max_outstanding = limit
+    env.mem.delays.remove(delay)
+    reads = control_reads(env, descriptor.q_addr, descriptor.q_addr + 2 * MAX_ROWS * config.head_dim, 0)
+    last = max((txn.issue_cycle for txn in reads), default=None)
+    print(f"Q reads: {job.label} has its record written at cycle {record_write(bench, job).issue_cycle}, {len(reads)} Q reads, the last at cycle {last}", flush=True)
     problems = []
     for job, rows, head_dim, validated, masked_rows in checked:
         problems += query_line_problems(bench, job, rows, head_dim, validated)
