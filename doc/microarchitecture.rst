@@ -320,7 +320,7 @@ Ports and side channels
 
 Each port arbitrates round-robin between KV bursts and its side channel into a register slice that drives AR, and registers each R beat before routing it by ID. RREADY stays high out of reset, because each read has its buffer space reserved before it is issued. The control channel on port 0 (ID 14) serves ``desc_rd``, ``line_rd``, ``q_rd`` and ``new_rd`` round-robin, and the copy channel on port 1 (ID 15) serves ``copy_rd``. Each side channel has a 128-beat response buffer, issues a read only with credit for all its beats, allows eight reads outstanding and returns responses in issue order.
 
-Each client request carries its context (``req_ctx``), and each client drives a cancel bit per context (``req_cancel``). A request is held in its client's register slice until it is issued, so a request of a cancelled context can still be waiting there, behind buffer credits or other clients. Such a request is never issued. It is dropped once every earlier read of the same client has returned its last beat, and the client sees a one-cycle ``rsp_drop`` in place of its data, in request order. A drop takes no credit and leaves the other clients and contexts alone. The Q load cancels a killed or released context and the append engine cancels its stopped job, while the descriptor, line and copy clients never cancel.
+Each client request carries its context (``req_ctx``), and each client drives a cancel bit per context (``req_cancel``). A request is held in its client's register slice until it is issued, so a request of a cancelled context can still be waiting there, behind buffer credits or other clients. Such a request is never issued. It is dropped once every earlier read of the same client has returned its last beat, and the client sees a one-cycle ``rsp_drop`` in place of its data, in request order. A drop takes no credit and leaves the other clients and contexts alone. The Q load cancels a killed context and the append engine cancels its stopped job, while the descriptor, line and copy clients never cancel.
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +349,7 @@ Query and accumulator store
 
 ``sk_qo_store`` owns the two contexts. Context state (held, kill, the job snapshot) is in registers and broadcast on ``ctx_bus``. ``dispatch.ready`` stays high out of reset, because dispatch targets only a free context. ``dispatch.free[c]`` is registered and stays low while the context is held, while its Q load has reads outstanding and while ``append_busy[c]`` is high. ``ctx[c].kill`` is the registered ``dispatch.kill[c]`` of a held context.
 
-``sk_qo_store_q`` queues Q loads in dispatch order, generates the reads and tracks them in an 8-entry FIFO. Responses are written one row slice per beat into the context's single-port Q RAM. The score array reads Q only after ``q_ready``, and the two contexts have separate RAMs. A load therefore never meets a read of the same RAM. A read returns two cycles after ``q.rd_enable`` (RAM and output register). A read error reports one ``EV_ERROR`` with bus error per job.
+``sk_qo_store_q`` queues Q loads in dispatch order, generates the reads and tracks them in an 8-entry FIFO. Responses are written one row slice per beat into the context's single-port Q RAM. The score array reads Q only after ``q_ready``, and the two contexts have separate RAMs. A load therefore never meets a read of the same RAM. A read returns two cycles after ``q.rd_enable`` (RAM and output register). A read error reports one ``EV_ERROR`` with bus error per job, unless the job has been killed, because a killed job already has its status and its table entry may belong to a later job by the time its last Q reads return. A kill stops the load after its offered read and stays in force after the release, until the next job enters the context. A release alone does not stop the load. A job with an empty range has no K tile, so the score array never waits for its ``q_ready``, and finalize can release its context before all its Q reads are issued. The load still reads every Q line, and the context stays busy until it ends.
 
 ``sk_qo_store_ml`` keeps m, l and the contribution flag of 64 rows per context in flops. Dispatch sets m to minus infinity and clears the flags, and l is left undefined until the first contribution. Reads return the next cycle and see a write to the same row in the same cycle.
 

@@ -32,6 +32,7 @@ module sk_qo_store
   logic    [CONTEXTS-1:0] loading;
   logic    [CONTEXTS-1:0] loaded;
   logic    [CONTEXTS-1:0] kill;
+  logic    [CONTEXTS-1:0] killed;
   sk_job_t                job         [CONTEXTS];
   logic                   error_valid;
   logic    [   CTX_W-1:0] error_ctx;
@@ -74,6 +75,19 @@ module sk_qo_store
       end
     end
 
+    // Keep a killed job's load stopped after its context is released
+    // A release alone does not stop the load, because a job with an empty range can be released
+    // before its query reads have all been issued, and it must still read every Q line. A kill
+    // that comes after such a release still stops it, and no other job can take the context
+    // while the load runs.
+    always_ff @(posedge clk) begin
+      if (!rst_n || accept_here) begin
+        killed[c] <= 1'b0;
+      end else if (kill[c] || (dispatch.kill[c] && loading[c])) begin
+        killed[c] <= 1'b1;
+      end
+    end
+
     assign ctx.ctx[c].valid = held[c];
     assign ctx.ctx[c].q_ready = held[c] && loaded[c];
     assign ctx.ctx[c].kill = kill[c];
@@ -98,7 +112,7 @@ module sk_qo_store
       .start_valid(accept),
       .start_ctx  (dispatch.ctx),
       .job        (job),
-      .stop       (kill | ~held),
+      .stop       (kill | killed),
       .q_rd       (q_rd),
       .q          (q),
       .loading    (loading),

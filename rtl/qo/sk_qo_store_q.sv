@@ -92,7 +92,7 @@ module sk_qo_store_q
     endcase
   end
 
-  // Stop a killed or released load after the offered request
+  // Stop a killed load after the offered request
   // The channel drops the stopped context's reads that have no address yet, and the offered one
   // with them.
   assign gen_stop = gen_active && !q_rd.req_valid && stop[gen_ctx];
@@ -243,12 +243,14 @@ module sk_qo_store_q
     end
   end
 
-  // Flag the first read error
+  // Flag the first read error of a load that is not stopped
+  // A killed job already has its status, and its table entry may belong to a later job by the
+  // time its last query reads return.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       error_valid <= 1'b0;
     end else begin
-      error_valid <= rsp_take && q_rd.rsp_error && !error_seen[track_ctx];
+      error_valid <= rsp_take && q_rd.rsp_error && !error_seen[track_ctx] && !stop[track_ctx];
     end
   end
 

@@ -469,6 +469,59 @@ async def dropped_query_reads(dut):
 
 
 @cocotb.test()
+async def released_load_finishes(dut):
+    """A context released during its query load, as for a job with an empty range, still
+    requests every query line once, and is freed only after the last response."""
+    random.seed(int(os.environ.get("SK_SEED", "5")) + 5)
+    bench = HeldBench(dut)
+    await bench.start()
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    await bench.tick(2)
+
+    # Release while the first reads wait for their responses and more are still to come
+    q_addr = 0x60_0000 + 0x1000 - 64
+    rows = 64
+    total = rows * max_head_dim // 32
+    bench.hold_responses = True
+    await bench.dispatch(0, 3, rows, max_head_dim, q_addr)
+    await bench.wait_for(lambda: len(bench.requests) >= 2, "two reads taken")
+    await bench.release(0)
+    await bench.tick(20)
+    assert not int(dut.free.value) & 1, "context 0 free while its query load runs"
+
+    # Let the responses return and the load finish
+    bench.hold_responses = False
+    await bench.wait_for(lambda: int(dut.free.value) & 1, "context 0 free after its load")
+    lines = [address + 64 * beat for address, beats in bench.requests for beat in range(beats)]
+    expected = [q_addr + 64 * line for line in range(total)]
+    assert lines == expected, f"{len(lines)} query lines requested, expected {total} from 0x{q_addr:x}"
+    assert not bench.responses, "context freed before the last response"
+    assert not bench.events, f"events {bench.events}"
+    log(f"released load requested all {total} lines in {len(bench.requests)} reads")
+
+    # A kill after the release still stops the load after its offered read
+    bench.requests.clear()
+    bench.hold_responses = True
+    await bench.dispatch(1, 4, rows, max_head_dim, q_addr)
+    await bench.wait_for(lambda: len(bench.requests) >= 2, "two reads taken")
+    await bench.release(1)
+    dut.kill.value = 0b10
+    await bench.tick(2)
+    dut.kill.value = 0
+    await bench.tick(20)
+    taken = len(bench.requests)
+    bench.hold_responses = False
+    await bench.wait_for(lambda: (int(dut.free.value) >> 1) & 1, "context 1 free after its load")
+    assert len(bench.requests) == taken, f"{len(bench.requests) - taken} reads taken after the kill"
+    requested = sum(beats for _, beats in bench.requests)
+    reads = 1 + -(-(total - 1) // 64)
+    if reads > TRACK_DEPTH:
+        assert requested < total, "killed load requested every line although its last read waited for a response"
+    assert not bench.events, f"events {bench.events}"
+    log(f"load of {reads} reads killed after its release stopped at {requested} of {total} lines")
+
+
+@cocotb.test()
 async def repeated_load_errors(dut):
     """Each context reports its first query read error once per load, however many of its
     beats fail, and an error in one context does not hide the first error of the other."""
