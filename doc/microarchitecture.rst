@@ -156,7 +156,7 @@ The valid and data outputs of every interface come from registers or RAM outputs
    * - ``sk_wr_if``
      - ``record_wr``, ``append_wr``, ``copy_wr``
      - clients to finalize
-     - AW and W valid and ready, ``b_valid`` pulse with error in AW order
+     - AW and W valid and ready, ``b_valid`` pulse with error in AW order. The copy client uses the modports ``cancel_client`` and ``cancel_server``, which add the ``aw_cancel`` level and the ``aw_drop`` pulse
    * - ``sk_xlat_if``
      - ``xlat_fetch``, ``xlat_append``
      - fetch and append to walker
@@ -316,9 +316,9 @@ Because a region is held for a whole burst, short bursts lower the data a port k
 Ports and side channels
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each port arbitrates round-robin between KV bursts and its side channel into a register slice that drives AR, and registers each R beat before routing it by ID. RREADY stays high out of reset, because each read has its buffer space reserved before it is issued. The control channel on port 0 (ID 14) serves ``desc_rd``, ``line_rd``, ``q_rd`` and ``new_rd`` round-robin, and the copy channel on port 1 (ID 15) serves ``copy_rd``. Each side channel has a 128-beat response buffer, issues a read only with credit for all its beats, allows eight reads outstanding and returns responses in issue order.
+Each port arbitrates round-robin between KV bursts and its side channel into a register slice that drives AR, and registers each R beat before routing it by ID. A side read enters the slice only in a cycle in which AR is free (ARVALID low or ARREADY high), so it goes straight onto AR and never waits in the skid register. A KV burst can wait there. A side read that waits for AR therefore stays in its client's request slice, where a cancel still reaches it. This puts ARREADY on a path into the side channel's request slices and credits within the cycle, which is the only path from an AXI ready into a side channel. RREADY stays high out of reset, because each read has its buffer space reserved before it is issued. The control channel on port 0 (ID 14) serves ``desc_rd``, ``line_rd``, ``q_rd`` and ``new_rd`` round-robin, and the copy channel on port 1 (ID 15) serves ``copy_rd``. Each side channel has a 128-beat response buffer, issues a read only with credit for all its beats, allows eight reads outstanding and returns responses in issue order.
 
-Each client request carries its context (``req_ctx``), and each client drives a cancel bit per context (``req_cancel``). A request is held in its client's register slice until it is issued, so a request of a cancelled context can still be waiting there, behind buffer credits or other clients. Such a request is never issued. It is dropped once every earlier read of the same client has returned its last beat, and the client sees a one-cycle ``rsp_drop`` in place of its data, in request order. A drop takes no credit and leaves the other clients and contexts alone. The Q load cancels a killed or released context and the append engine cancels its stopped job, while the descriptor, line and copy clients never cancel.
+Each client request carries its context (``req_ctx``), and each client drives a cancel bit per context (``req_cancel``). A request is held in its client's register slice until it is issued, so a request of a cancelled context can still be waiting there, behind buffer credits or other clients. Such a request is never issued. It is dropped once every earlier read of the same client has returned its last beat, and the client sees a one-cycle ``rsp_drop`` in place of its data, in request order. A drop takes no credit and leaves the other clients and contexts alone. The Q load cancels a killed or released context, the append engine cancels its stopped job and the copy engine cancels the reads of a failed command, while the descriptor and line clients never cancel.
 
 .. list-table::
    :header-rows: 1
@@ -464,6 +464,8 @@ The arbiter holds each client's AW in a register slice and grants round-robin am
 
 Each slot is a two-entry register slice (``sk_reg_slice``), so a client sees ``aw_ready`` low only when two of its AWs wait in the slot and it offers a third. The W beats of a burst are taken only after the arbiter has accepted its AW, because ``w_ready`` needs the client's entry at the head of the order FIFO and ``aw_accept`` pushes that entry. The completion writer ``sk_queue_record`` starts a record only when its ``aw_valid`` and ``w_valid`` registers are both clear, that is, after the single W beat of the previous record has been taken and therefore after the previous AW has left the slot. At most one record AW is in the slot, the skid register of the slice stays empty and ``aw_ready`` of the record client never falls. A record AW still waits in its slot while AWREADY is low or another client is granted, and the checker covers that wait (``cover_record_aw_held``). The record stall point (``cover_record_aw_stall``) cannot be hit.
 
+While the copy client raises ``aw_cancel``, its slot takes no part in the arbitration, and the arbiter drops the AWs the slot still holds, one per cycle, with an ``aw_drop`` pulse to the client a cycle later for each. These AWs were never offered on AW, and none of them enters the order FIFO, so W never waits for their beats. An AW that the arbiter has already placed on AW stays there until AWREADY, and its beats follow as usual.
+
 The copy writer ``sk_append_copy_write`` offers its next AW as soon as the previous one is taken, with up to four bursts open, so the copy client can fill its slot. The beats of a burst whose AW has not been accepted stay in the writer's 64-beat buffer and 2-beat W slice, so the copy client reaches the stall only when the two bursts in its slot and the one it offers add up to 66 beats or less. Bursts are 32 beats except the last of a plane, which means a plane must end in a short burst. With AWREADY held low, a copy of 33 K lines and 33 V lines (bursts of 32, 1, 32 and 1 beats) stalls the copy client, whether its first AW or another client's AW is waiting on AWREADY. Copies of whole 32-line or 64-line planes never do.
 
 Append and copy engine
@@ -484,6 +486,14 @@ Copy and compress
 ~~~~~~~~~~~~~~~~~
 
 The copy engine takes one command at a time. It reads the K plane and then the V plane of the source frame on ``copy_rd`` into a 128-beat buffer, with space reserved before each read, and moves one plane at a time to the writer. The writer buffers 64 beats and issues bursts of up to 32 beats that stop at 4 KiB, with four open. A copy moves k_lines and v_lines lines. A compress reads the raw planes (``2PD/64`` lines each) through the encoder and writes the compressed streams. When either stream turns out longer than its raw plane, the writer drops the excess, the engine waits for all write responses of the pass and then runs a plain copy of the raw planes, reporting BF16. ``EV_COPY_DONE`` carries the status, the result format and the line counts.
+
+The first error response of a command, RRESP on a copy read or BRESP on a copy write, sets the engine's ``failed`` flag within four cycles of the AXI handshake (two for a B response). From then on the command issues nothing more:
+
+* The engine starts no further plane, the reader offers no read, and the reader's ``req_cancel`` makes the copy channel drop every read still waiting for AR, each with an ``rsp_drop``.
+* The writer takes no more beats and offers no AW, and its ``aw_cancel`` makes the write arbiter drop the AWs still held in the copy slot.
+* Reads already on AR return their beats into the reader's buffer, and bursts already on AW get all their beats from the writer's buffer.
+
+The engine counts reads until their last beat or their drop, and bursts until their B response or their drop. When both counts are zero, it gives the reader, the encoder and the writer a one-cycle local reset (``datapath_clear``, a register ANDed into their ``rst_n``), which empties the read buffer, the encoder lanes and pack FIFO, the write buffer, the length FIFO and the W slice. Only then does it send ``EV_COPY_DONE`` with bus error and zero result fields, so the record follows the last response, and the next command starts on an empty datapath. The beats of a dropped burst can already sit in the W slice with ``w_valid`` high, and the local reset clears them without a handshake. This is safe because the arbiter serves the copy W port only for bursts it has placed on AW, and the W handshake checkers of the copy client are disabled while it cancels.
 
 The copy read data goes from the output register of the fetch side channel straight into the write port of the copy buffer macros, and before placement this path misses hold at the fast corner against the 50 ps hold time of the macro until the hold repair of layout adds delay cells.
 

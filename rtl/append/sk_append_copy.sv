@@ -5,19 +5,19 @@ module sk_append_copy
 #(
     parameter int MAX_HEAD_DIM = 256
 ) (
-    input logic              clk,
-    input logic              rst_n,
-          sk_cfg_if.core     cfg,
-          sk_ctx_if.append   ctx,
-          sk_cmd_if.sink     cmd,
-          sk_rd_if.client    new_rd,
-          sk_rd_if.client    copy_rd,
-          sk_xlat_if.client  xlat,
-          sk_wr_if.client    wr_append,
-          sk_wr_if.client    wr_copy,
-          sk_fwd_if.buffer   fwd_k,
-          sk_fwd_if.buffer   fwd_v,
-          sk_event_if.source ev
+    input logic                  clk,
+    input logic                  rst_n,
+          sk_cfg_if.core         cfg,
+          sk_ctx_if.append       ctx,
+          sk_cmd_if.sink         cmd,
+          sk_rd_if.client        new_rd,
+          sk_rd_if.client        copy_rd,
+          sk_xlat_if.client      xlat,
+          sk_wr_if.client        wr_append,
+          sk_wr_if.cancel_client wr_copy,
+          sk_fwd_if.buffer       fwd_k,
+          sk_fwd_if.buffer       fwd_v,
+          sk_event_if.source     ev
 );
 
   // Connect forward buffer ports

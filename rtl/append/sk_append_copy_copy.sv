@@ -3,18 +3,18 @@
 module sk_append_copy_copy
   import sk_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic           [ADDR_W-1:0] kv_base,
-    input  logic           [       5:0] frame_shift,
-           sk_cmd_if.sink               cmd,
-           sk_rd_if.client              copy_rd,
-           sk_wr_if.client              wr_copy,
-    output logic                        ev_valid,
-    output logic           [ JOB_W-1:0] ev_job,
-    output sk_status_e                  ev_status,
-    output logic           [      63:0] ev_data,
-    input  logic                        ev_taken
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                  [ADDR_W-1:0] kv_base,
+    input  logic                  [       5:0] frame_shift,
+           sk_cmd_if.sink                      cmd,
+           sk_rd_if.client                     copy_rd,
+           sk_wr_if.cancel_client              wr_copy,
+    output logic                               ev_valid,
+    output logic                  [ JOB_W-1:0] ev_job,
+    output sk_status_e                         ev_status,
+    output logic                  [      63:0] ev_data,
+    input  logic                               ev_taken
 );
 
   localparam int Planes = 2;
@@ -22,10 +22,12 @@ module sk_append_copy_copy
   localparam int RawShiftBase = 5;
   localparam int StepsWidth = 10;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     COPY_IDLE,
     COPY_BASE,
     COPY_RUN,
+    COPY_STOP,
+    COPY_CLEAR,
     COPY_REPORT
   } copy_state_e;
 
@@ -35,7 +37,7 @@ module sk_append_copy_copy
   logic                      compress;
   logic        [ PAGE_W-1:0] src_page;
   logic        [ PAGE_W-1:0] dst_page;
-  logic        [LINES_W-1:0] copy_lines [Planes];
+  logic        [LINES_W-1:0] copy_lines     [Planes];
   logic        [LINES_W-1:0] raw_lines;
   logic        [ ADDR_W-1:0] src_base;
   logic        [ ADDR_W-1:0] dst_base;
@@ -44,6 +46,10 @@ module sk_append_copy_copy
   logic                      encode;
   logic                      phase_done;
   sk_status_e                status;
+  logic                      failed;
+  logic                      quiet;
+  logic                      datapath_clear;
+  logic                      datapath_rst_n;
 
   assign accept = cmd.valid && cmd.ready;
   assign half_frame = ADDR_W'(1) << (frame_shift - 6'd1);
@@ -94,8 +100,10 @@ module sk_append_copy_copy
   logic                      read_pop;
   logic                      read_error;
   logic                      read_idle;
+  logic                      read_quiet;
 
-  assign read_start = state == COPY_RUN && read_index < PassIndexWidth'(Planes) && !read_issuing;
+  assign read_start = state == COPY_RUN && !failed && read_index < PassIndexWidth'(Planes) &&
+      !read_issuing;
 
   always_ff @(posedge clk) begin
     if (!rst_n || state == COPY_BASE || (state == COPY_RUN && phase_done)) begin
@@ -107,17 +115,19 @@ module sk_append_copy_copy
 
   sk_append_copy_read u_read (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (datapath_rst_n),
       .pass_start(read_start),
       .pass_addr (src_base + plane_offset(read_index[0])),
       .pass_lines(plane_lines(read_index[0])),
+      .stop      (failed),
       .issuing   (read_issuing),
       .copy_rd   (copy_rd),
       .out_valid (read_valid),
       .out_ready (read_pop),
       .out_data  (read_data),
       .error     (read_error),
-      .idle      (read_idle)
+      .idle      (read_idle),
+      .quiet     (read_quiet)
   );
 
   // Move each plane to the writer, through the encoder when compressing
@@ -128,6 +138,7 @@ module sk_append_copy_copy
   logic                      move_end;
   logic [       LINES_W-1:0] move_left;
   logic                      move_take;
+  logic                      move_ready;
   logic                      write_busy;
   logic [       LINES_W-1:0] write_lines;
   logic                      write_overflow;
@@ -137,6 +148,7 @@ module sk_append_copy_copy
   logic                      write_last;
   logic                      write_error;
   logic                      write_idle;
+  logic                      write_quiet;
   logic                      encoder_in_ready;
   logic                      encoder_out_valid;
   logic [        DATA_W-1:0] encoder_out_data;
@@ -147,12 +159,12 @@ module sk_append_copy_copy
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign move_skip = plane_lines(move_index[0]) == '0;
-  assign move_start = state == COPY_RUN && move_index < PassIndexWidth'(Planes) && !move_active &&
-      !move_skip;
+  assign move_start = state == COPY_RUN && !failed && move_index < PassIndexWidth'(Planes) &&
+      !move_active && !move_skip;
   assign move_end = move_active && !write_busy;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!datapath_rst_n) begin
       move_active <= 1'b0;
     end else if (move_start) begin
       move_active <= 1'b1;
@@ -178,15 +190,16 @@ module sk_append_copy_copy
     end
   end
 
-  assign read_pop  = move_left != '0 && move_active && (encode ? encoder_in_ready : write_ready);
-  assign move_take = read_valid && read_pop;
+  assign move_ready = move_left != '0 && move_active;
+  assign read_pop   = move_ready && (encode ? encoder_in_ready : write_ready);
+  assign move_take  = read_valid && read_pop;
 
   sk_compress_encoder u_encoder (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (datapath_rst_n),
       .start      (move_start && encode),
       .start_steps(StepsWidth'(plane_lines(move_index[0]))),
-      .in_valid   (read_valid && move_left != '0 && move_active && encode),
+      .in_valid   (read_valid && move_ready && encode),
       .in_ready   (encoder_in_ready),
       .in_data    (read_data),
       .out_valid  (encoder_out_valid),
@@ -202,7 +215,7 @@ module sk_append_copy_copy
       write_data  = encoder_out_data;
       write_last  = encoder_out_last;
     end else begin
-      write_valid = read_valid && move_left != '0 && move_active;
+      write_valid = read_valid && move_ready;
       write_data  = read_data;
       write_last  = move_left == LINES_W'(1);
     end
@@ -210,10 +223,11 @@ module sk_append_copy_copy
 
   sk_append_copy_write u_write (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (datapath_rst_n),
       .pass_start   (move_start),
       .pass_addr    (dst_base + plane_offset(move_index[0])),
       .pass_limit   (plane_lines(move_index[0])),
+      .stop         (failed),
       .pass_busy    (write_busy),
       .pass_lines   (write_lines),
       .pass_overflow(write_overflow),
@@ -223,7 +237,8 @@ module sk_append_copy_copy
       .in_last      (write_last),
       .wr_copy      (wr_copy),
       .error        (write_error),
-      .idle         (write_idle)
+      .idle         (write_idle),
+      .quiet        (write_quiet)
   );
 
   // Keep the stream length of each plane
@@ -254,11 +269,15 @@ module sk_append_copy_copy
         COPY_IDLE: if (accept) state <= COPY_BASE;
         COPY_BASE: state <= COPY_RUN;
         COPY_RUN: begin
-          if (phase_done && !(encode && overflow)) begin
+          if (failed) begin
+            state <= COPY_STOP;
+          end else if (phase_done && !(encode && overflow)) begin
             state <= COPY_REPORT;
           end
         end
-        default:   if (!ev_valid || ev_taken) state <= COPY_IDLE;
+        COPY_STOP: if (quiet) state <= COPY_CLEAR;
+        COPY_CLEAR: state <= COPY_REPORT;
+        default: if (!ev_valid || ev_taken) state <= COPY_IDLE;
       endcase
     end
   end
@@ -266,7 +285,7 @@ module sk_append_copy_copy
   always_ff @(posedge clk) begin
     if (!rst_n || state == COPY_BASE) begin
       fallback <= 1'b0;
-    end else if (state == COPY_RUN && phase_done && encode && overflow) begin
+    end else if (state == COPY_RUN && !failed && phase_done && encode && overflow) begin
       fallback <= 1'b1;
     end
   end
@@ -279,6 +298,30 @@ module sk_append_copy_copy
       status <= ST_BUS;
     end
   end
+
+  // Stop issuing at the first error
+  always_ff @(posedge clk) begin
+    if (!rst_n || accept) begin
+      failed <= 1'b0;
+    end else if (read_error || write_error) begin
+      failed <= 1'b1;
+    end
+  end
+
+  // Wait for every read and write already issued, then clear the datapath
+  // The buffers, the encoder and the W path of a stopped command still hold beats that will
+  // never be written, so a one-cycle local reset empties them before the next command.
+  assign quiet = read_quiet && write_quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      datapath_clear <= 1'b0;
+    end else begin
+      datapath_clear <= state == COPY_STOP && quiet;
+    end
+  end
+
+  assign datapath_rst_n = rst_n && !datapath_clear;
 
   // Report completion
   always_ff @(posedge clk) begin
@@ -294,11 +337,11 @@ module sk_append_copy_copy
       ev_job <= job;
       ev_status <= status;
       ev_data <= '0;
-      if (encode) begin
+      if (!failed && encode) begin
         ev_data[27:16] <= stream_lines[1];
         ev_data[15:4]  <= stream_lines[0];
         ev_data[1:0]   <= FMT_COMP;
-      end else if (compress) begin
+      end else if (!failed && compress) begin
         ev_data[27:16] <= plane_lines(1'b1);
         ev_data[15:4]  <= plane_lines(1'b0);
         ev_data[1:0]   <= FMT_BF16;

@@ -8,13 +8,15 @@ module sk_append_copy_read
     input  logic                         pass_start,
     input  logic           [ ADDR_W-1:0] pass_addr,
     input  logic           [LINES_W-1:0] pass_lines,
+    input  logic                         stop,
     output logic                         issuing,
            sk_rd_if.client               copy_rd,
     output logic                         out_valid,
     input  logic                         out_ready,
     output logic           [ DATA_W-1:0] out_data,
     output logic                         error,
-    output logic                         idle
+    output logic                         idle,
+    output logic                         quiet
 );
 
   localparam int PageBeats = 4096 / BEAT_BYTES;
@@ -31,6 +33,7 @@ module sk_append_copy_read
   logic                        pop;
   logic [BufferCountWidth-1:0] reserved;
   logic [BufferCountWidth-1:0] read_out;
+  logic [BufferCountWidth-1:0] requests_open;
   logic [BufferCountWidth-1:0] data_count;
   // Reads wait for reserved buffer space, so the buffer always takes a returning beat.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -44,7 +47,7 @@ module sk_append_copy_read
   // Split at 64 beats and 4 KiB
   assign room = BEATS_W'(PageBeats) - BEATS_W'(addr[11:LINE_SHIFT]);
   assign beats = (LINES_W'(room) < left) ? room : BEATS_W'(left);
-  assign read_offer = left != '0 && (!copy_rd.req_valid || read_take) &&
+  assign read_offer = left != '0 && !stop && (!copy_rd.req_valid || read_take) &&
       32'(reserved) + 32'(beats) <= BufferDepth;
 
   always_ff @(posedge clk) begin
@@ -83,9 +86,9 @@ module sk_append_copy_read
 
   assign issuing = left != '0;
 
-  // Keep every offered copy read
+  // Cancel the reads still waiting for AR once the command has failed
   assign copy_rd.req_ctx = '0;
-  assign copy_rd.req_cancel = '0;
+  assign copy_rd.req_cancel = {CONTEXTS{stop}};
 
   // Reserve space from the offer until the beat leaves
   always_ff @(posedge clk) begin
@@ -96,6 +99,17 @@ module sk_append_copy_read
       reserved <= reserved + (read_offer ? BufferCountWidth'(beats) : '0) - BufferCountWidth'(pop);
       read_out <= read_out + (read_take ? BufferCountWidth'(copy_rd.req_beats) : '0) -
           BufferCountWidth'(rsp_take);
+    end
+  end
+
+  // Count reads until their last beat or their drop
+  // A dropped read returns none of the beats reserved for it, so only the request count settles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      requests_open <= '0;
+    end else begin
+      requests_open <= requests_open + BufferCountWidth'(read_take) -
+          BufferCountWidth'(rsp_take && copy_rd.rsp_last) - BufferCountWidth'(copy_rd.rsp_drop);
     end
   end
 
@@ -117,5 +131,6 @@ module sk_append_copy_read
 
   assign error = rsp_take && copy_rd.rsp_error;
   assign idle  = !issuing && !copy_rd.req_valid && read_out == '0 && data_count == '0;
+  assign quiet = !copy_rd.req_valid && requests_open == '0;
 
 endmodule

@@ -3,21 +3,23 @@
 module sk_append_copy_write
   import sk_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         pass_start,
-    input  logic           [ ADDR_W-1:0] pass_addr,
-    input  logic           [LINES_W-1:0] pass_limit,
-    output logic                         pass_busy,
-    output logic           [LINES_W-1:0] pass_lines,
-    output logic                         pass_overflow,
-    input  logic                         in_valid,
-    output logic                         in_ready,
-    input  logic           [ DATA_W-1:0] in_data,
-    input  logic                         in_last,
-           sk_wr_if.client               wr_copy,
-    output logic                         error,
-    output logic                         idle
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                pass_start,
+    input  logic                  [ ADDR_W-1:0] pass_addr,
+    input  logic                  [LINES_W-1:0] pass_limit,
+    input  logic                                stop,
+    output logic                                pass_busy,
+    output logic                  [LINES_W-1:0] pass_lines,
+    output logic                                pass_overflow,
+    input  logic                                in_valid,
+    output logic                                in_ready,
+    input  logic                  [ DATA_W-1:0] in_data,
+    input  logic                                in_last,
+           sk_wr_if.cancel_client               wr_copy,
+    output logic                                error,
+    output logic                                idle,
+    output logic                                quiet
 );
 
   localparam int PageBeats = 4096 / BEAT_BYTES;
@@ -40,7 +42,7 @@ module sk_append_copy_write
   // Take beats up to the limit and drop the rest
   // Ready depends on registered counts only, to keep the path from the W channel short.
   assign drop = pass_lines >= limit;
-  assign in_ready = pass_busy && !input_ended &&
+  assign in_ready = pass_busy && !input_ended && !stop &&
       (drop || data_count < BufferCountWidth'(BufferDepth));
   assign accept = in_valid && in_ready;
   assign push = accept && !drop;
@@ -108,7 +110,7 @@ module sk_append_copy_write
   assign want = (to_boundary < BEATS_W'(BurstCap)) ? to_boundary : BEATS_W'(BurstCap);
   assign full_burst = unclaimed >= BufferCountWidth'(want);
   assign burst_beats = full_burst ? want : BEATS_W'(unclaimed);
-  assign aw_offer = pass_busy && (!wr_copy.aw_valid || aw_take) &&
+  assign aw_offer = pass_busy && !stop && (!wr_copy.aw_valid || aw_take) &&
       bursts_open < BurstCountWidth'(BurstDepth) &&
       (full_burst || (input_ended && unclaimed != '0));
 
@@ -139,7 +141,8 @@ module sk_append_copy_write
     end else begin
       unclaimed <= unclaimed + BufferCountWidth'(push) -
           (aw_offer ? BufferCountWidth'(burst_beats) : '0);
-      bursts_open <= bursts_open + BurstCountWidth'(aw_offer) - BurstCountWidth'(wr_copy.b_valid);
+      bursts_open <= bursts_open + BurstCountWidth'(aw_offer) - BurstCountWidth'(wr_copy.b_valid) -
+          BurstCountWidth'(wr_copy.aw_drop);
     end
   end
 
@@ -200,7 +203,13 @@ module sk_append_copy_write
 
   assign wr_copy.w_strb = '1;
 
+  // Withdraw the bursts still waiting in the arbiter once the command has failed
+  // The beats of a withdrawn burst stay behind in the buffer and the W slice until the local
+  // reset of the failed command clears them.
+  assign wr_copy.aw_cancel = stop;
+
   assign error = wr_copy.b_valid && wr_copy.b_error;
   assign idle = !pass_busy && bursts_open == '0;
+  assign quiet = bursts_open == '0;
 
 endmodule

@@ -44,7 +44,8 @@ module sk_append_copy_chk
     input logic                       copy_w_valid,
     input logic                       copy_w_ready,
     input logic         [ DATA_W-1:0] copy_w_data,
-    input logic                       copy_w_last
+    input logic                       copy_w_last,
+    input logic                       copy_cancel
 );
 
   default clocking @(posedge clk);
@@ -126,11 +127,12 @@ module sk_append_copy_chk
       .data ({copy_aw_addr, copy_aw_beats})
   );
 
+  // A failed command clears the beats of its withdrawn bursts from the W slice
   sk_handshake_chk #(
       .WIDTH(DATA_W + 1)
   ) u_copy_w_chk (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n && !copy_cancel),
       .valid(copy_w_valid),
       .ready(copy_w_ready),
       .data ({copy_w_data, copy_w_last})

@@ -5,6 +5,10 @@ module sk_append_copy_copy_chk
 (
     input logic               clk,
     input logic               rst_n,
+    input logic               command_accept,
+    input logic               read_idle,
+    input logic               write_idle,
+    input logic               write_buffered,
     input logic               encode,
     input logic               write_take,
     input logic               write_last,
@@ -36,6 +40,12 @@ module sk_append_copy_copy_chk
   endclocking
 
   default disable iff (!rst_n || !reset_seen);
+
+  // Start every command on an empty datapath, also after a failed one
+  assert_empty_start :
+  assert property (command_accept |-> read_idle && write_idle && !write_buffered &&
+                   !encoder_out_valid)
+  else $error("copy command accepted while the datapath still holds beats");
 
   // Count the stream exactly as the encoder does
   assert_stream_lines :

@@ -117,5 +117,6 @@ bind sk_append_copy sk_append_copy_chk u_append_copy_chk (
     .copy_w_valid    (wr_copy.w_valid),
     .copy_w_ready    (wr_copy.w_ready),
     .copy_w_data     (wr_copy.w_data),
-    .copy_w_last     (wr_copy.w_last)
+    .copy_w_last     (wr_copy.w_last),
+    .copy_cancel     (wr_copy.aw_cancel)
 );

@@ -13,7 +13,10 @@ module sk_finalize_arb_chk
     input logic [WR_CLIENTS-1:0][   (DATA_W+STRB_W):0] client_w,
     input logic [WR_CLIENTS-1:0]                       client_b_valid,
     input logic                                        aw_accept,
+    input logic [  AXI_ID_W-1:0]                       accept_client,
     input logic [   BEATS_W-1:0]                       accept_beats,
+    input logic                                        copy_cancel,
+    input logic                                        copy_drop,
     input logic [  AXI_ID_W-1:0]                       awid,
     input logic [    ADDR_W-1:0]                       awaddr,
     input logic [           7:0]                       awlen,
@@ -70,11 +73,12 @@ module sk_finalize_arb_chk
         .data (client_aw[client])
     );
 
+    // The copy client clears the beats of withdrawn bursts from its W slice
     sk_handshake_chk #(
         .WIDTH(DATA_W + STRB_W + 1)
     ) u_w_chk (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(rst_n && !(client == CopyClient && copy_cancel)),
         .valid(client_w_valid[client]),
         .ready(client_w_ready[client]),
         .data (client_w[client])
@@ -112,6 +116,11 @@ module sk_finalize_arb_chk
   assert property (awvalid |-> awlen < 8'd64 && awaddr[LINE_SHIFT-1:0] == '0 &&
       13'(awaddr[11:LINE_SHIFT]) + 13'(awlen) < 13'(64))
   else $error("AW burst crosses 4 KiB or exceeds 64 beats");
+
+  // Never offer a copy address while the copy client cancels
+  assert_copy_cancel :
+  assert property (aw_accept && accept_client == AXI_ID_W'(CopyClient) |-> !copy_cancel)
+  else $error("copy AW offered while the copy client cancels");
 
   assert_bready :
   assert property ($past(rst_n) |-> bready)
@@ -273,5 +282,8 @@ module sk_finalize_arb_chk
 
   cover_copy_w_stall :
   cover property (client_w_valid[CopyClient] && !client_w_ready[CopyClient]);
+
+  cover_copy_aw_drop :
+  cover property (copy_drop);
 
 endmodule

@@ -39,24 +39,33 @@ module sk_kv_fetch_port
   logic     [1:0] grant;
   logic           grant_index;
   logic           slice_ready;
+  logic           address_free;
+  logic           side_offer;
+  logic           push;
   address_t       offer;
   address_t       held;
   logic           r_valid;
 
   // Share the address channel between bursts and side reads
+  // A side read enters the slice only when it goes straight onto AR. In the skid register it
+  // could no longer be cancelled, and a failed job or command must not offer it later.
+  assign address_free = !axi.arvalid || axi.arready;
+  assign side_offer = side_valid && address_free;
+  assign push = grant_index ? side_offer : kv_valid;
+
   sk_rr_arb #(
       .N(2)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    ({side_valid, kv_valid}),
-      .advance    (slice_ready && (kv_valid || side_valid)),
+      .advance    (slice_ready && push),
       .grant      (grant),
       .grant_index(grant_index)
   );
 
   assign kv_taken = grant[0] && slice_ready;
-  assign side_taken = grant[1] && slice_ready;
+  assign side_taken = grant[1] && slice_ready && address_free;
   assign offer = grant_index ?
       '{id: SIDE_ID, addr: side_addr, len: side_len} :
       '{id: kv_id, addr: kv_addr, len: kv_len};
@@ -66,7 +75,7 @@ module sk_kv_fetch_port
   ) u_address (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (kv_valid || side_valid),
+      .in_valid (push),
       .in_ready (slice_ready),
       .in_data  (offer),
       .out_valid(axi.arvalid),

@@ -7,18 +7,18 @@ module sk_finalize
     parameter int LANES = 512,
     parameter int MAX_HEAD_DIM = 256
 ) (
-    input logic               clk,
-    input logic               rst_n,
-          sk_ctx_if.finalize  ctx,
-          sk_done_if.sink     done,
-          sk_orw_if.reader    o,
-          sk_ml_if.reader     ml,
-          sk_wr_if.server     wr_record,
-          sk_wr_if.server     wr_append,
-          sk_wr_if.server     wr_copy,
-          sk_axi_wr_if.master axi_w,
-          sk_event_if.source  ev,
-          sk_stat_if.finalize stat
+    input logic                  clk,
+    input logic                  rst_n,
+          sk_ctx_if.finalize     ctx,
+          sk_done_if.sink        done,
+          sk_orw_if.reader       o,
+          sk_ml_if.reader        ml,
+          sk_wr_if.server        wr_record,
+          sk_wr_if.server        wr_append,
+          sk_wr_if.cancel_server wr_copy,
+          sk_axi_wr_if.master    axi_w,
+          sk_event_if.source     ev,
+          sk_stat_if.finalize    stat
 );
 
   localparam int RowsPar = LANES / 64;

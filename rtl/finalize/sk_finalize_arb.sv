@@ -3,15 +3,15 @@
 module sk_finalize_arb
   import sk_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-           sk_wr_if.server     output_wr,
-           sk_wr_if.server     record_wr,
-           sk_wr_if.server     append_wr,
-           sk_wr_if.server     copy_wr,
-           sk_axi_wr_if.master axi_w,
-    output logic               write_beat,
-    output logic               idle
+    input  logic                  clk,
+    input  logic                  rst_n,
+           sk_wr_if.server        output_wr,
+           sk_wr_if.server        record_wr,
+           sk_wr_if.server        append_wr,
+           sk_wr_if.cancel_server copy_wr,
+           sk_axi_wr_if.master    axi_w,
+    output logic                  write_beat,
+    output logic                  idle
 );
 
   localparam int ClientWidth = $clog2(WR_CLIENTS);
@@ -83,6 +83,9 @@ module sk_finalize_arb
   // Hold each client's address in a register slice
   logic     [ WR_CLIENTS-1:0] held_valid;
   address_t                   held           [WR_CLIENTS];
+  logic     [ WR_CLIENTS-1:0] request;
+  logic     [ WR_CLIENTS-1:0] slot_pop;
+  logic                       copy_drop;
   logic     [ WR_CLIENTS-1:0] grant;
   logic     [ClientWidth-1:0] grant_index;
   logic                       aw_free;
@@ -99,9 +102,28 @@ module sk_finalize_arb
         .in_ready (aw_ready[client]),
         .in_data  (aw_request[client]),
         .out_valid(held_valid[client]),
-        .out_ready(grant[client] && aw_accept),
+        .out_ready(slot_pop[client]),
         .out_data (held[client])
     );
+  end
+
+  // Drop the copy addresses still held while the copy client cancels
+  // They have not been offered on AW, so a failed command never offers them.
+  assign copy_drop = held_valid[CopyClient] && copy_wr.aw_cancel;
+
+  always_comb begin
+    request = held_valid;
+    request[CopyClient] = held_valid[CopyClient] && !copy_wr.aw_cancel;
+    slot_pop = aw_accept ? grant : '0;
+    slot_pop[CopyClient] = slot_pop[CopyClient] || copy_drop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_wr.aw_drop <= 1'b0;
+    end else begin
+      copy_wr.aw_drop <= copy_drop;
+    end
   end
 
   // Pick bursts round-robin
@@ -110,14 +132,14 @@ module sk_finalize_arb
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (held_valid),
+      .request    (request),
       .advance    (aw_accept),
       .grant      (grant),
       .grant_index(grant_index)
   );
 
   assign aw_free   = !axi_w.awvalid || axi_w.awready;
-  assign aw_accept = |held_valid && aw_free && order_in_ready;
+  assign aw_accept = |request && aw_free && order_in_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -14,6 +14,8 @@ interface sk_wr_if;
   logic               w_last;
   logic               b_valid;
   logic               b_error;
+  logic               aw_cancel;
+  logic               aw_drop;
 
   modport client(
       output aw_valid,
@@ -34,6 +36,39 @@ interface sk_wr_if;
       input aw_addr,
       input aw_beats,
       output aw_ready,
+      input w_valid,
+      input w_data,
+      input w_strb,
+      input w_last,
+      output w_ready,
+      output b_valid,
+      output b_error
+  );
+
+  // A client that can withdraw the addresses still waiting in the arbiter
+  modport cancel_client(
+      output aw_valid,
+      output aw_addr,
+      output aw_beats,
+      output aw_cancel,
+      input aw_ready,
+      input aw_drop,
+      output w_valid,
+      output w_data,
+      output w_strb,
+      output w_last,
+      input w_ready,
+      input b_valid,
+      input b_error
+  );
+
+  modport cancel_server(
+      input aw_valid,
+      input aw_addr,
+      input aw_beats,
+      input aw_cancel,
+      output aw_ready,
+      output aw_drop,
       input w_valid,
       input w_data,
       input w_strb,

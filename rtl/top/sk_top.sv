@@ -379,7 +379,7 @@ module sk_top
       .ml(ml_final.reader),
       .wr_record(record_wr.server),
       .wr_append(append_wr.server),
-      .wr_copy(copy_wr.server),
+      .wr_copy(copy_wr.cancel_server),
       .axi_w(axi_w.master),
       .ev(ev_finalize.source),
       .stat(stat.finalize)
@@ -398,7 +398,7 @@ module sk_top
       .copy_rd(copy_rd.client),
       .xlat(xlat_append.client),
       .wr_append(append_wr.client),
-      .wr_copy(copy_wr.client),
+      .wr_copy(copy_wr.cancel_client),
       .fwd_k(fwd_k.buffer),
       .fwd_v(fwd_v.buffer),
       .ev(ev_append.source)

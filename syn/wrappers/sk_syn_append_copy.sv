@@ -105,6 +105,8 @@ module sk_syn_append_copy
     input logic wr_copy_w_ready,
     input logic wr_copy_b_valid,
     input logic wr_copy_b_error,
+    output logic wr_copy_aw_cancel,
+    input logic wr_copy_aw_drop,
 
     // K forward buffer
     input logic fwd_k_rd_enable,
@@ -240,6 +242,8 @@ module sk_syn_append_copy
   assign wr_copy_if.w_ready = wr_copy_w_ready;
   assign wr_copy_if.b_valid = wr_copy_b_valid;
   assign wr_copy_if.b_error = wr_copy_b_error;
+  assign wr_copy_aw_cancel = wr_copy_if.aw_cancel;
+  assign wr_copy_if.aw_drop = wr_copy_aw_drop;
 
   // Connect K forward buffer
   assign fwd_k_if.rd_enable = fwd_k_rd_enable;
@@ -277,7 +281,7 @@ module sk_syn_append_copy
       .copy_rd(copy_rd_if.client),
       .xlat(xlat_if.client),
       .wr_append(wr_append_if.client),
-      .wr_copy(wr_copy_if.client),
+      .wr_copy(wr_copy_if.cancel_client),
       .fwd_k(fwd_k_if.buffer),
       .fwd_v(fwd_v_if.buffer),
       .ev(ev_if.source)

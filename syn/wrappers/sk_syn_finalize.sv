@@ -74,6 +74,8 @@ module sk_syn_finalize
     output logic wr_copy_w_ready,
     output logic wr_copy_b_valid,
     output logic wr_copy_b_error,
+    input logic wr_copy_aw_cancel,
+    output logic wr_copy_aw_drop,
 
     // AXI4 write master
     output logic [AXI_ID_W-1:0] axi_w_awid,
@@ -184,6 +186,8 @@ module sk_syn_finalize
   assign wr_copy_w_ready = wr_copy_if.w_ready;
   assign wr_copy_b_valid = wr_copy_if.b_valid;
   assign wr_copy_b_error = wr_copy_if.b_error;
+  assign wr_copy_if.aw_cancel = wr_copy_aw_cancel;
+  assign wr_copy_aw_drop = wr_copy_if.aw_drop;
 
   // Connect AXI4 write master
   assign axi_w_awid = axi_w_if.awid;
@@ -229,7 +233,7 @@ module sk_syn_finalize
       .ml(ml_if.reader),
       .wr_record(wr_record_if.server),
       .wr_append(wr_append_if.server),
-      .wr_copy(wr_copy_if.server),
+      .wr_copy(wr_copy_if.cancel_server),
       .axi_w(axi_w_if.master),
       .ev(ev_if.source),
       .stat(stat_if.finalize)

@@ -45,11 +45,13 @@ module sk_append_copy_tb
     input  logic                        copy_req_ready,
     output logic [          ADDR_W-1:0] copy_req_addr,
     output logic [         BEATS_W-1:0] copy_req_beats,
+    output logic                        copy_req_cancel,
     input  logic                        copy_rsp_valid,
     output logic                        copy_rsp_ready,
     input  logic [          DATA_W-1:0] copy_rsp_data,
     input  logic                        copy_rsp_last,
     input  logic                        copy_rsp_error,
+    input  logic                        copy_rsp_drop,
     output logic                        xlat_req_valid,
     input  logic                        xlat_req_ready,
     output logic [         BLOCK_W-1:0] xlat_req_block,
@@ -85,6 +87,8 @@ module sk_append_copy_tb
     output logic                        wc_w_last,
     input  logic                        wc_b_valid,
     input  logic                        wc_b_error,
+    output logic                        wc_aw_cancel,
+    input  logic                        wc_aw_drop,
     input  logic                        fk_rd_enable,
     input  logic [           CTX_W-1:0] fk_rd_ctx,
     input  logic [    TILE_TOKEN_W-1:0] fk_rd_row,
@@ -189,12 +193,13 @@ module sk_append_copy_tb
   assign copy_req_valid = copy_bus.req_valid;
   assign copy_req_addr = copy_bus.req_addr;
   assign copy_req_beats = copy_bus.req_beats;
+  assign copy_req_cancel = copy_bus.req_cancel[0];
   assign copy_bus.req_ready = copy_req_ready;
   assign copy_bus.rsp_valid = copy_rsp_valid;
   assign copy_bus.rsp_data = copy_rsp_data;
   assign copy_bus.rsp_last = copy_rsp_last;
   assign copy_bus.rsp_error = copy_rsp_error;
-  assign copy_bus.rsp_drop = 1'b0;
+  assign copy_bus.rsp_drop = copy_rsp_drop;
   assign copy_rsp_ready = copy_bus.rsp_ready;
 
   // Translation
@@ -242,6 +247,8 @@ module sk_append_copy_tb
   assign copy_wr_bus.w_ready = wc_w_ready;
   assign copy_wr_bus.b_valid = wc_b_valid;
   assign copy_wr_bus.b_error = wc_b_error;
+  assign wc_aw_cancel = copy_wr_bus.aw_cancel;
+  assign copy_wr_bus.aw_drop = wc_aw_drop;
 
   // Forward buffer readers
   assign fwd_k_bus.rd_enable = fk_rd_enable;

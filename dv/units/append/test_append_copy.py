@@ -91,46 +91,92 @@ def elements_of(lines, count):
     return np.frombuffer(data[: 2 * count], dtype="<u2")
 
 
-class ReadServer:
-    """In-order read responses after a fixed latency, random request ready."""
+# Cycles a server holds back an address while waiting for its client to cancel it
+HOLD_LIMIT = 400
 
-    def __init__(self, dut, prefix, memory, latency):
+
+def held(server, taken, cancelled, cycle):
+    """Hold back the address after the first hold_after ones until the client cancels, at most HOLD_LIMIT cycles."""
+    if server.hold_after is None or taken < server.hold_after or cancelled:
+        return False
+    if server.hold_since is None:
+        server.hold_since = cycle
+    return cycle < server.hold_since + HOLD_LIMIT
+
+
+class ReadServer:
+    """In-order read responses after a fixed latency, random request ready. With cancel, a
+    request taken while its client cancels is dropped in request order, as the fetch side
+    channel does."""
+
+    def __init__(self, dut, prefix, memory, latency, cancel=False):
         self.dut = dut
         self.prefix = prefix
         self.memory = memory
         self.latency = latency
+        self.cancel = cancel
+        self.ready_rate = 0.7
+        self.hold_after = None
+        self.hold_since = None
         self.beats = deque()
         self.requests = []
         self.error_lines = set()
+        self.issued = []
+        self.dropped = []
+        self.returned = []
+        self.error_cycles = []
 
     def signal(self, name):
         return getattr(self.dut, f"{self.prefix}_{name}")
 
     def service(self, cycle):
-        ready = int(random.random() < 0.7)
+        ready = int(random.random() < self.ready_rate)
+        cancelled = self.cancel and int(self.signal("req_cancel").value)
+        if held(self, len(self.issued), cancelled, cycle):
+            ready = 0
         if int(self.signal("req_valid").value) and ready:
             address = int(self.signal("req_addr").value)
             beats = int(self.signal("req_beats").value)
-            self.requests.append((address, beats))
-            for beat in range(beats):
-                self.beats.append((cycle + self.latency, address + 64 * beat, beat == beats - 1))
+            if cancelled:
+                self.dropped.append((cycle, address, beats))
+                self.beats.append((cycle + 1, None, True))
+            else:
+                self.requests.append((address, beats))
+                self.issued.append((cycle, address, beats))
+                for beat in range(beats):
+                    self.beats.append((cycle + self.latency, address + 64 * beat, beat == beats - 1))
         self.signal("req_ready").value = ready
         self.signal("rsp_valid").value = 0
+        if self.cancel:
+            self.signal("rsp_drop").value = 0
         if self.beats and self.beats[0][0] <= cycle and random.random() < 0.8:
             _, line, last = self.beats.popleft()
-            self.signal("rsp_valid").value = 1
-            self.signal("rsp_data").value = self.memory.get(line, 0)
-            self.signal("rsp_last").value = int(last)
-            self.signal("rsp_error").value = int(line in self.error_lines)
+            if line is None:
+                self.signal("rsp_drop").value = 1
+            else:
+                self.signal("rsp_valid").value = 1
+                self.signal("rsp_data").value = self.memory.get(line, 0)
+                self.signal("rsp_last").value = int(last)
+                self.signal("rsp_error").value = int(line in self.error_lines)
+                if line in self.error_lines:
+                    self.error_cycles.append(cycle)
+            self.returned.append(cycle)
 
 
 class WriteServer:
-    """Write address, data and responses with random backpressure; strobes select bytes."""
+    """Write address, data and responses with random backpressure; strobes select bytes. With
+    cancel, an address taken while its client cancels is dropped, as the write arbiter drops the
+    addresses it still holds."""
 
-    def __init__(self, dut, prefix, memory):
+    def __init__(self, dut, prefix, memory, cancel=False):
         self.dut = dut
         self.prefix = prefix
         self.memory = memory
+        self.cancel = cancel
+        self.hold_after = None
+        self.hold_since = None
+        self.dropped = []
+        self.drop_due = False
         self.addresses = deque()
         self.current = None
         self.responses = deque()
@@ -139,13 +185,30 @@ class WriteServer:
         self.hold = False
         self.accepted = []
         self.answered = []
+        self.error_lines = set()
+        self.error_cycles = []
+        self.offers = []
+        self.offered = False
 
     def signal(self, name):
         return getattr(self.dut, f"{self.prefix}_{name}")
 
     def service(self, cycle):
         aw_ready = int(not self.hold and random.random() < 0.6)
-        if int(self.signal("aw_valid").value) and aw_ready:
+        cancelled = self.cancel and int(self.signal("aw_cancel").value)
+        if held(self, len(self.accepted), cancelled, cycle):
+            aw_ready = 0
+        aw_valid = int(self.signal("aw_valid").value)
+        if aw_valid and not self.offered:
+            self.offers.append(cycle)
+        self.offered = bool(aw_valid and not aw_ready)
+        if self.cancel:
+            self.signal("aw_drop").value = int(self.drop_due)
+            self.drop_due = False
+        if aw_valid and aw_ready and cancelled:
+            self.dropped.append((cycle, int(self.signal("aw_addr").value), int(self.signal("aw_beats").value)))
+            self.drop_due = True
+        elif aw_valid and aw_ready:
             burst = (int(self.signal("aw_addr").value), int(self.signal("aw_beats").value))
             self.addresses.append(burst)
             self.bursts.append(burst)
@@ -168,16 +231,20 @@ class WriteServer:
             assert last == int(index == beats - 1), f"{self.prefix}: w_last at beat {index} of {beats}"
             self.current[2] += 1
             if last:
-                self.responses.append((cycle + random.randint(3, 20), address))
+                error = any(address + 64 * index in self.error_lines for index in range(beats))
+                self.responses.append((cycle + random.randint(3, 20), address, error))
                 self.current = None
         self.signal("w_ready").value = w_ready
 
         self.signal("b_valid").value = 0
         self.signal("b_error").value = 0
         if self.responses and self.responses[0][0] <= cycle:
-            _, address = self.responses.popleft()
+            _, address, error = self.responses.popleft()
             self.answered.append((cycle, address))
             self.signal("b_valid").value = 1
+            self.signal("b_error").value = int(error)
+            if error:
+                self.error_cycles.append(cycle)
 
 
 class Bench:
@@ -186,10 +253,11 @@ class Bench:
         self.cycle = 0
         self.memory = {}
         self.new_reads = ReadServer(dut, "new", self.memory, 40)
-        self.copy_reads = ReadServer(dut, "copy", self.memory, 30)
+        self.copy_reads = ReadServer(dut, "copy", self.memory, 30, cancel=True)
         self.append_writes = WriteServer(dut, "wa", self.memory)
-        self.copy_writes = WriteServer(dut, "wc", self.memory)
+        self.copy_writes = WriteServer(dut, "wc", self.memory, cancel=True)
         self.events = []
+        self.event_cycles = []
         self.epoch = 0
         self.pages = {}
         self.xlat_queue = deque()
@@ -305,6 +373,7 @@ class Bench:
                 self.events.append(
                     (int(dut.ev_job.value), int(dut.ev_kind.value), int(dut.ev_status.value), int(dut.ev_data.value))
                 )
+                self.event_cycles.append((self.cycle, self.events[-1]))
             await RisingEdge(dut.clk)
             await FallingEdge(dut.clk)
             self.cycle += 1
@@ -759,6 +828,120 @@ async def compress_pages(dut):
     result = await check_compress(bench, job % 8, 26, 27, dim, page, k_plane, v_plane)
     assert result[0] == FMT_COMP
     log("compress after the error succeeded")
+
+
+POSITIONS = ("first", "middle", "last")
+
+# Cycles between an error response and the last read or write address the engine may still offer
+STOP_SLACK = 4
+
+
+def error_target(transfers, position):
+    """The first beat of the first transfer, a middle beat of the middle one or the last beat of the last one."""
+    middle = transfers[len(transfers) // 2]
+    address, beat = {"first": (transfers[0][0], 0), "middle": (middle[0], middle[1] // 2), "last": (transfers[-1][0], transfers[-1][1] - 1)}[position]
+    return address + 64 * beat
+
+
+def clear_traffic(bench):
+    reads, writes = bench.copy_reads, bench.copy_writes
+    for record in (reads.issued, reads.dropped, reads.returned, reads.error_cycles, writes.accepted, writes.dropped, writes.answered, writes.error_cycles, writes.offers, writes.bursts):
+        record.clear()
+
+
+async def failed_command(bench, job, compress, src, dst, side, position, transfers, k_lines=0, v_lines=0, dim=64, page=16):
+    """Fail one read beat or write burst of a command and check that it stops and reports last."""
+    reads, writes = bench.copy_reads, bench.copy_writes
+    line = error_target(transfers, position)
+    server = reads if side == "read" else writes
+    server.error_lines = {line}
+    clear_traffic(bench)
+
+    # Take read requests slowly, and hold back the second read or write address for an error on
+    # the first one, so that addresses still wait when the error comes and must be dropped
+    reads.ready_rate = 0.1
+    if position == "first":
+        server.hold_after = 1
+    event = await bench.command(job, compress, src, dst, k_lines, v_lines, dim=dim, page=page)
+    reads.ready_rate = 0.7
+    server.hold_after = None
+    server.hold_since = None
+    server.error_lines = set()
+    done = max(cycle for cycle, seen in bench.event_cycles if seen[0] == job and seen[1] == EV_COPY_DONE)
+    label = f"{'compress' if compress else 'copy'} {side} error on the {position} beat"
+    assert event[2] == ST_BUS, f"{label}: status {event[2]}"
+    assert server.error_cycles, f"{label}: the error at {line:#x} was never returned"
+    error = server.error_cycles[0]
+
+    # Nothing issued or offered once the error is known
+    # A compress writes its first burst long after its next read, so only a copy has a second
+    # address waiting
+    if position == "first" and (side == "read" or not compress):
+        assert server.dropped, f"{label}: the {side} held back was not dropped"
+    late_reads = [read for read in reads.issued if read[0] > error + STOP_SLACK]
+    late_offers = [cycle for cycle in writes.offers if cycle > error + STOP_SLACK]
+    assert not late_reads, f"{label}: reads issued after the error at cycle {error}: {late_reads}"
+    assert not late_offers, f"{label}: write addresses offered after the error at cycle {error}: {late_offers}"
+
+    # Done only after every response of what was issued
+    assert not reads.beats, f"{label}: done with {len(reads.beats)} read beats or drops still due"
+    assert writes.current is None and not writes.addresses and not writes.responses, f"{label}: done with writes open"
+    assert len(writes.answered) == len(writes.accepted), f"{label}: {len(writes.accepted)} bursts, {len(writes.answered)} responses"
+    last_response = max([cycle for cycle, _ in writes.answered] + reads.returned)
+    assert done > last_response, f"{label}: done at cycle {done}, last response at cycle {last_response}"
+    log(
+        f"{label}: error at cycle {error}, {len(reads.issued)} reads issued and {len(reads.dropped)} dropped, "
+        f"{len(writes.accepted)} write bursts issued and {len(writes.dropped)} dropped, last response at cycle "
+        f"{last_response}, done at cycle {done}"
+    )
+
+
+@cocotb.test()
+async def copy_and_compress_stop(dut):
+    """An error on the first, a middle and the last beat of a copy read and of a copy write, for
+    copy and compress: nothing is issued after the error, done follows the last response, and the
+    next command runs cleanly."""
+    random.seed(int(os.environ.get("SK_SEED", "3")) + 4)
+    np.random.seed(int(os.environ.get("SK_SEED", "3")) + 4)
+    bench = await reset_bench(dut)
+    job = 0
+
+    # Copy of 100 K and 100 V lines, so four reads and eight write bursts
+    src, dst, lines = 30, 31, 100
+    for plane in range(2):
+        for index in range(lines):
+            bench.memory[frame(src) + plane * HALF_FRAME + 64 * index] = random.getrandbits(512)
+    for side in ("read", "write"):
+        for position in POSITIONS:
+            clear_traffic(bench)
+            event = await bench.command(job % 8, False, src, dst, lines, lines)
+            assert event[2] == ST_SUCCESS, f"clean copy status {event[2]}"
+            for plane in range(2):
+                for index in range(lines):
+                    offset = plane * HALF_FRAME + 64 * index
+                    assert bench.memory.get(frame(dst) + offset) == bench.memory[frame(src) + offset], f"clean copy plane {plane} line {index}"
+            transfers = [(address, beats) for _, address, beats in bench.copy_reads.issued] if side == "read" else list(bench.copy_writes.bursts)
+            job += 1
+            await failed_command(bench, job % 8, False, src, dst, side, position, transfers, lines, lines)
+            job += 1
+
+    # Compress of a Gaussian page, D = 64 and P = 64, so 128 raw lines per plane
+    dim, page = 64, 64
+    elements = dim * page
+    k_plane = gaussian_plane(elements, 1.0)
+    v_plane = gaussian_plane(elements, 2.0)
+    for side in ("read", "write"):
+        for position in POSITIONS:
+            clear_traffic(bench)
+            result = await check_compress(bench, job % 8, 32, 33, dim, page, k_plane, v_plane)
+            assert result[0] == FMT_COMP, "clean compress did not compress"
+            transfers = [(address, beats) for _, address, beats in bench.copy_reads.issued] if side == "read" else list(bench.copy_writes.bursts)
+            job += 1
+            await failed_command(bench, job % 8, True, 32, 33, side, position, transfers, dim=dim, page=page)
+            job += 1
+    result = await check_compress(bench, job % 8, 32, 33, dim, page, k_plane, v_plane)
+    assert result[0] == FMT_COMP, "compress after the errors did not compress"
+    log("compress after the errors succeeded")
 
 
 # pytest entry

@@ -51,6 +51,8 @@ module sk_finalize_tb
     input  logic [     Clients-1:0]              cl_w_last,
     output logic [     Clients-1:0]              cl_b_valid,
     output logic [     Clients-1:0]              cl_b_error,
+    input  logic                                 copy_aw_cancel,
+    output logic                                 copy_aw_drop,
     output logic [    AXI_ID_W-1:0]              awid,
     output logic [      ADDR_W-1:0]              awaddr,
     output logic [             7:0]              awlen,
@@ -190,6 +192,8 @@ module sk_finalize_tb
   assign copy_bus.w_data = cl_w_data[2];
   assign copy_bus.w_strb = cl_w_strb[2];
   assign copy_bus.w_last = cl_w_last[2];
+  assign copy_bus.aw_cancel = copy_aw_cancel;
+  assign copy_aw_drop = copy_bus.aw_drop;
   assign cl_aw_ready[2] = copy_bus.aw_ready;
   assign cl_w_ready[2] = copy_bus.w_ready;
   assign cl_b_valid[2] = copy_bus.b_valid;
@@ -249,7 +253,7 @@ module sk_finalize_tb
       .ml       (ml_bus.reader),
       .wr_record(record_bus.server),
       .wr_append(append_bus.server),
-      .wr_copy  (copy_bus.server),
+      .wr_copy  (copy_bus.cancel_server),
       .axi_w    (axi_bus.master),
       .ev       (ev_bus.source),
       .stat     (stat_bus.finalize)

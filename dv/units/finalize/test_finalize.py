@@ -163,6 +163,9 @@ class Client:
         self.responses = deque()
         self.answered = 0
         self.sent = []
+        self.cancel = False
+        self.dropped = []
+        self.w_owner = None
         for number in range(count):
             address = CLIENT_BASE + index * 0x1000_0000 + number * 0x2000
             if index == 0:
@@ -213,7 +216,7 @@ class Bench:
                      "o_load", "o_load_ctx", "o_load_addr", "o_load_data", "ml_load",
                      "ml_load_ctx", "ml_load_row", "ml_load_m", "ml_load_l",
                      "ml_load_contributed", "cl_aw_valid", "cl_aw_addr", "cl_aw_beats",
-                     "cl_w_valid", "cl_w_data", "cl_w_strb", "cl_w_last", "awready", "wready",
+                     "cl_w_valid", "cl_w_data", "cl_w_strb", "cl_w_last", "copy_aw_cancel", "awready", "wready",
                      "bid", "bresp", "bvalid"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
@@ -315,8 +318,24 @@ class Bench:
         b_valid = int(dut.cl_b_valid.value)
         b_error = int(dut.cl_b_error.value)
         aw_valid = aw_addr = aw_beats = w_valid = w_data = w_strb = w_last = 0
+        cancel = 0
         for client in self.clients:
             index = client.index
+
+            # A dropped copy burst is one of the newest taken, and none of its beats will be taken
+            if index == 2 and int(dut.copy_aw_drop.value):
+                if not client.sent:
+                    self.fail("copy drop without a burst in the arbiter")
+                else:
+                    burst = client.sent.pop()
+                    client.responses.pop()
+                    client.dropped.append(burst)
+                    if burst in client.w_bursts:
+                        client.w_bursts.remove(burst)
+                    if client.w_owner is burst:
+                        client.w_offer = None
+            if index == 2:
+                cancel = int(client.cancel)
             if (b_valid >> index) & 1:
                 if not client.responses:
                     self.fail(f"{client.name} got a write response without a burst")
@@ -347,6 +366,7 @@ class Bench:
                 burst = client.w_bursts[0]
                 beat = burst.setdefault("next", 0)
                 client.w_offer = (burst["data"][beat], burst["strb"], beat == burst["beats"] - 1)
+                client.w_owner = burst
                 burst["next"] = beat + 1
                 if burst["next"] == burst["beats"]:
                     client.w_bursts.popleft()
@@ -365,6 +385,7 @@ class Bench:
         dut.cl_w_data.value = w_data
         dut.cl_w_strb.value = w_strb
         dut.cl_w_last.value = w_last
+        dut.copy_aw_cancel.value = cancel
 
     # Context release, store reads and events
 
@@ -604,7 +625,7 @@ async def done_ready_in_reset(dut):
                  "o_load", "o_load_ctx", "o_load_addr", "o_load_data", "ml_load",
                  "ml_load_ctx", "ml_load_row", "ml_load_m", "ml_load_l",
                  "ml_load_contributed", "cl_aw_valid", "cl_aw_addr", "cl_aw_beats",
-                 "cl_w_valid", "cl_w_data", "cl_w_strb", "cl_w_last", "awready", "wready",
+                 "cl_w_valid", "cl_w_data", "cl_w_strb", "cl_w_last", "copy_aw_cancel", "awready", "wready",
                  "bid", "bresp", "bvalid"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
@@ -759,6 +780,72 @@ async def finalize_write_error_stop(dut):
     assert not bench.errors, "\n".join(bench.errors)
     log(f"job 0: last offer {late} cycles after the error, {failing.aw_count} bursts and "
         f"{written} of {out_bytes} bytes written, job 1 matches the model")
+
+
+@cocotb.test()
+async def copy_cancel_drops_held_addresses(dut):
+    """With AWREADY held low, a copy burst waits on AW, two wait in the copy slot and one more is
+    offered. The copy client then cancels: the three not yet on AW are dropped and never offered,
+    the one on AW is issued with all its beats, and later copy bursts run normally."""
+    global AW_READY
+    random.seed(int(os.environ.get("SK_SEED", "11")) + 4)
+    lanes = int(dut.LANES.value)
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    bench = Bench(dut, lanes, max_head_dim)
+    copy = Client(2, 6, 20)
+    for burst in copy.bursts:
+        burst["start"] = 20
+        burst["error"] = False
+    later = [copy.bursts.pop() for _ in range(2)]
+    bench.clients = [copy]
+    saved = AW_READY
+    AW_READY = 0.0
+    try:
+        await bench.start()
+        await bench.tick(3)
+
+        # Fill AW, the copy slot and the client's own offer, then cancel
+        await bench.wait_for(lambda: len(copy.sent) == 3 and copy.offer is not None, "three copy AWs taken and a fourth offered")
+        await bench.tick(5)
+        first = copy.sent[0]
+        if not (int(dut.awvalid.value) and int(dut.awid.value) == 3 and int(dut.awaddr.value) == first["addr"]):
+            bench.fail("the first copy burst is not waiting on AW")
+        copy.cancel = True
+        cancelled = bench.cycle
+        await bench.wait_for(lambda: len(copy.dropped) == 3, "three copy drops", 200)
+        log(f"cancel at cycle {cancelled}: {len(copy.dropped)} copy AWs dropped by cycle {bench.cycle}")
+
+        # Release AW and let the burst already offered finish
+        AW_READY = saved
+        await bench.wait_for(lambda: copy.answered == 1 and not copy.w_bursts and copy.w_offer is None, "the offered copy burst")
+        await bench.tick(30)
+        if bench.bursts[3] != 1:
+            bench.fail(f"{bench.bursts[3]} copy bursts issued on AW, expected only the one offered before the cancel")
+        if bench.aw_queue or bench.w_queue:
+            bench.fail(f"AXI left with {len(bench.aw_queue)} bursts and {len(bench.w_queue)} beats unmatched")
+        for beat, data in enumerate(first["data"]):
+            address = first["addr"] + beat * BEAT
+            if any(bench.memory.get(address + byte) != (data >> (8 * byte)) & 0xFF for byte in range(BEAT)):
+                bench.fail(f"copy burst at {first['addr']:#x} beat {beat} wrong")
+                break
+        for burst in copy.dropped:
+            if any(address in bench.memory for address in range(burst["addr"], burst["addr"] + BEAT * burst["beats"])):
+                bench.fail(f"dropped copy burst at {burst['addr']:#x} was written")
+
+        # Copy bursts after the cancel are issued as usual
+        copy.cancel = False
+        await bench.tick(2)
+        for burst in later:
+            burst["start"] = bench.cycle
+            copy.bursts.append(burst)
+        await bench.wait_for(lambda: not copy.bursts and copy.offer is None and copy.answered == 1 + len(later), "the copy bursts after the cancel")
+        await bench.tick(10)
+        if bench.bursts[3] != 1 + len(later):
+            bench.fail(f"{bench.bursts[3]} copy bursts issued in all, expected {1 + len(later)}")
+    finally:
+        AW_READY = saved
+    assert not bench.errors, "\n".join(bench.errors)
+    log(f"copy bursts after the cancel: {bench.bursts[3] - 1} issued and answered")
 
 
 # pytest entry
