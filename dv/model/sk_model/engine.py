@@ -191,6 +191,13 @@ class Engine:
         record = Record(tag=0, queue=queue, ring_index=ring_index)
         return self._finish(Descriptor(opcode=0), record, Status.BUS_ERROR)
 
+    def command_failed(self, result):
+        """A copy or compress that met an error response: bus error, and its whole destination frame unspecified."""
+        failed = result.restated(Status.BUS_ERROR)
+        frame = self.state.frame_address(result.descriptor.dst_page)
+        failed.unspecified.append(Access(frame, 1 << self.state.frame_shift, "copy", False))
+        return failed
+
     def _finish(self, descriptor, record, status, statuses=None, care=RECORD_KEY_FIELDS, **extra):
         record.status = int(status)
         return JobResult(

@@ -188,6 +188,20 @@ def test_copy():
     assert result.status == Status.BAD_DESCRIPTOR
 
 
+def test_copy_failed():
+    scene = Scene(frame_shift=13)
+    source, target = 3, 7
+    scene.memory.write(scene.state.frame_address(source), scene.rng.integers(0, 256, 8192, dtype=np.uint8).tobytes())
+    result = scene.engine.run(CopyDescriptor(opcode=2, tag=9, src_page=source, dst_page=target, k_lines=64, v_lines=64))
+    print("a copy that met an error response leaves its whole destination frame unspecified")
+    failed = scene.engine.command_failed(result)
+    assert failed.status == Status.BUS_ERROR and failed.writes == []
+    assert failed.check_record(Record(tag=9, status=Status.BUS_ERROR)) == []
+    assert failed.check_record(Record(tag=9, status=Status.SUCCESS)) != []
+    start = scene.state.frame_address(target)
+    assert (start, start + 8192) in [(access.address, access.end) for access in failed.unspecified]
+
+
 @pytest.mark.parametrize("kind", ["gaussian", "wild"])
 def test_compress(kind):
     scene = Scene()

@@ -1,0 +1,316 @@
+"""Copy and compress commands stopped by bus errors"""
+
+from dataclasses import dataclass
+
+import cocotb
+import numpy as np
+import pytest
+from helpers_ext import final_check, frame_span, head_dim_for_build, poll_until, record_write, start_bench
+
+from sk_tb.axi_mem import RESP_DECERR, RESP_OKAY, RESP_SLVERR
+from sk_tb.bench import COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS
+from sk_tb.host import IRQ_ERROR, LINE_BYTES, REG_ERR_INFO, REG_ERR_TAG, CompressDescriptor, CopyDescriptor, SlotConfig, Status, to_bf16_bits
+from sk_tb.runner import run_cocotb, sim_cases
+
+# Cycles the engine may take after an error handshake before its last burst is accepted
+STOP_SLACK = 64
+COMMAND_RING = 0
+ATTENTION_RING = 1
+ATTENTION_SLOT = 0
+COMPRESS_SLOT = 1
+ATTENTION_TOKENS = 1024
+RESPONSES = ((RESP_SLVERR, "SLVERR"), (RESP_DECERR, "DECERR"))
+POSITIONS = ("first", "middle", "last")
+
+# A failing read beat carries this byte everywhere instead of the source data
+ERROR_FILL = 0xA5
+
+
+@dataclass
+class Target:
+    position: str
+    offset: int
+    beat: int
+    length: int
+    index: int
+    count: int
+
+    def describe(self, direction):
+        if direction == "write":
+            return f"the response of write {self.index + 1} of {self.count}"
+        word = "first" if self.beat == 0 else "last" if self.beat == self.length - 1 else "middle"
+        return f"the {word} beat of read {self.index + 1} of {self.count}"
+
+
+def attention_config():
+    return SlotConfig(head_dim=head_dim_for_build(128), group=4, page=16)
+
+
+def compress_config():
+    return SlotConfig(head_dim=head_dim_for_build(128), group=1, page=64)
+
+
+def choose_targets(bursts, base):
+    """Beats on the bursts at the start, the middle and three quarters of the command, and the last beat of its last burst."""
+    count = len(bursts)
+    chosen = {"first": (0, 0), "middle": (count // 2, bursts[count // 2].length // 2), "last": (3 * count // 4, bursts[3 * count // 4].length - 1)}
+    chosen["end"] = (count - 1, bursts[-1].length - 1)
+    targets = {}
+    for position, (index, beat) in chosen.items():
+        txn = bursts[index]
+        start = (txn.addr & ~(LINE_BYTES - 1)) - base
+        targets[position] = Target(position, start + LINE_BYTES * beat, beat, txn.length, index, count)
+    return targets
+
+
+class CommandTrials:
+    """One copy and one compress source frame, and a long attention job on the other ring beside every command."""
+
+    def __init__(self, env, bench, rng):
+        self.env = env
+        self.bench = bench
+        self.rng = rng
+        self.problems = []
+        pages = bench.host.pages
+        self.half_lines = (1 << pages.frame_shift) // 2 // LINE_BYTES
+
+        # Fill the attention sequence and both source frames
+        self.seq = bench.host.new_sequence(1, bench.host.slots[ATTENTION_SLOT])
+        bench.host.fill_random(self.seq, ATTENTION_TOKENS, rng)
+        self.copy_source = pages.alloc()
+        start, end = frame_span(bench, self.copy_source)
+        bench.host.memory.write(start, rng.integers(0, 256, end - start, dtype=np.uint8).tobytes())
+        self.compress_source = pages.alloc()
+        config = bench.host.slots[COMPRESS_SLOT]
+        for plane in (0, 1):
+            values = to_bf16_bits(rng.standard_normal(config.page * config.head_dim))
+            bench.host.memory.write_array(pages.plane_address(self.compress_source, plane), values)
+
+    def problem(self, text):
+        self.bench.log.error("%s", text)
+        self.problems.append(text)
+
+    # Commands
+
+    def source(self, kind):
+        return self.copy_source if kind == "copy" else self.compress_source
+
+    def descriptor(self, kind, target_frame):
+        tag = self.bench.host.take_tag()
+        if kind == "copy":
+            return CopyDescriptor(tag=tag, src_page=self.copy_source, dst_page=target_frame, k_lines=self.half_lines, v_lines=self.half_lines)
+        return CompressDescriptor(tag=tag, slot=COMPRESS_SLOT, generation=self.bench.host.generations[COMPRESS_SLOT], src_page=self.compress_source, dst_page=target_frame)
+
+    def side(self, direction, kind, target_frame):
+        """Port, ID and frame of the command's reads or writes."""
+        if direction == "read":
+            return self.env.mem.r1, COPY_READ_ID, self.source(kind)
+        return self.env.mem.w, COPY_WRITE_ID, target_frame
+
+    def bursts(self, port, ident, frame, since):
+        start, end = frame_span(self.bench, frame)
+        found = [txn for txn in port.log if txn.id == ident and txn.issue_cycle >= since and txn.overlaps(start, end)]
+        return sorted(found, key=lambda txn: txn.issue_cycle)
+
+    def kv_reads(self, since):
+        return [txn for port in (self.env.mem.r0, self.env.mem.r1) for txn in port.log if txn.id in KV_READ_IDS and txn.issue_cycle >= since]
+
+    async def run(self, kind, label, target_frame=None, failing=False):
+        """Start the attention job, then the command once the attention reads KV; return both jobs and the destination frame."""
+        bench = self.bench
+        if target_frame is None:
+            target_frame = bench.host.pages.alloc()
+        descriptor = bench.attention(self.seq, ATTENTION_SLOT, self.rng, qtok=1, start=0, end=self.seq.length)
+        attention = await bench.submit(ATTENTION_RING, descriptor, label=f"attention beside the {label}")
+        bench.expect_status(attention, Status.SUCCESS)
+        await poll_until(bench, lambda: self.kv_reads(attention.submitted), every=4, what=f"the KV reads of {attention.label}")
+        job = await bench.submit(COMMAND_RING, self.descriptor(kind, target_frame), label=label)
+        bench.expect_status(job, Status.SUCCESS)
+        if failing:
+            job.result = bench.engine.command_failed(job.result)
+        await bench.wait(jobs=[job, attention])
+        if attention.record.status != Status.SUCCESS:
+            self.problem(f"{attention.label}: {attention.record.status_name}")
+        return job, attention, target_frame
+
+    async def probe(self, kind, direction):
+        """Run the command cleanly and return the target beats on its reads or writes."""
+        print(f"{kind}: clean run for the {direction} bursts", flush=True)
+        job, _, target_frame = await self.run(kind, f"clean {kind} for the {direction} bursts")
+        if job.record.status != Status.SUCCESS:
+            raise AssertionError(f"{job.label}: {job.record.status_name}, so the bursts cannot be taken from it")
+        port, ident, frame = self.side(direction, kind, target_frame)
+        bursts = self.bursts(port, ident, frame, job.submitted)
+        self.bench.log.info("%s %s bursts of the clean run: %s", kind, direction, ", ".join(f"0x{txn.addr:x}x{txn.length}" for txn in bursts))
+        if len(bursts) < 4:
+            raise AssertionError(f"{job.label}: {len(bursts)} {direction} bursts, too few to place the errors apart")
+        return choose_targets(bursts, frame_span(self.bench, frame)[0])
+
+    # Trials
+
+    async def sweep(self, kind, direction):
+        targets = await self.probe(kind, direction)
+        for position in POSITIONS:
+            for resp, name in RESPONSES:
+                await self.trial(kind, direction, targets[position], resp)
+        await self.clean(kind)
+
+    async def clean(self, kind):
+        job, _, _ = await self.run(kind, f"clean {kind} after the errors")
+        if job.record.status != Status.SUCCESS:
+            self.problem(f"{job.label}: {job.record.status_name}")
+
+    async def trial(self, kind, direction, target, resp):
+        """Fail one beat of the command's reads or one burst of its writes, then check how the command stopped."""
+        bench = self.bench
+        name = dict(RESPONSES)[resp]
+        label = f"{kind} with {name} on {target.describe(direction)}"
+
+        # Arm the error on the source frame or on a new destination frame
+        target_frame = bench.host.pages.alloc()
+        if direction == "read":
+            address = frame_span(bench, self.source(kind))[0] + target.offset
+            error = self.env.mem.inject_error(address, LINE_BYTES, write=False, port="r1", ids={COPY_READ_ID}, bursts=1, resp=resp, fill=ERROR_FILL)
+        else:
+            address = frame_span(bench, target_frame)[0] + target.offset
+            error = self.env.mem.inject_error(address, LINE_BYTES, read=False, port="w", ids={COPY_WRITE_ID}, bursts=1, resp=resp)
+        bench.host.irq_seen = 0
+        mark = len(bench.host.records)
+        job, attention, _ = await self.run(kind, label, target_frame, failing=True)
+        self.env.mem.remove_error(error)
+        await self.check_trial(label, job, attention, kind, direction, target, resp, target_frame, mark)
+
+    async def check_trial(self, label, job, attention, kind, direction, target, resp, target_frame, mark):
+        bench = self.bench
+        reads = self.bursts(*self.side("read", kind, target_frame), job.submitted)
+        writes = self.bursts(*self.side("write", kind, target_frame), job.submitted)
+        mine = reads if direction == "read" else writes
+        failed = [txn for txn in mine if txn.resp != RESP_OKAY]
+
+        # Require the error on the intended beat
+        if len(failed) != 1:
+            self.problem(f"{label}: {len(failed)} failed {direction} bursts, expected one, so the case was not produced")
+            return
+        hit = failed[0]
+        if hit.resp != resp:
+            self.problem(f"{label}: {hit} answered resp {hit.resp}, expected {resp}")
+        if direction == "read":
+            expected = (target.offset + frame_span(bench, self.source(kind))[0] - (hit.addr & ~(LINE_BYTES - 1))) // LINE_BYTES
+            if [beat for beat, _ in hit.error_beats] != [expected] or hit.length != target.length:
+                self.problem(f"{label}: error beats {hit.error_beats} of {hit}, expected beat {target.beat} of {target.length}")
+            error_cycle = hit.error_beats[0][1]
+        else:
+            error_cycle = hit.done_cycle
+        if target.position == "end" and hit is not mine[-1]:
+            self.problem(f"{label}: the failed burst {hit} is not the last {direction} burst of the command, last {mine[-1]}")
+        if error_cycle is None:
+            self.problem(f"{label}: the failed burst {hit} never ended")
+            return
+
+        # Require no burst accepted later than the slack after the error handshake
+        every = reads + writes
+        after = [txn for txn in every if txn.issue_cycle > error_cycle]
+        late = [txn for txn in after if txn.issue_cycle > error_cycle + STOP_SLACK]
+        if late:
+            listed = "; ".join(f"{txn} at +{txn.issue_cycle - error_cycle}" for txn in late[:4])
+            self.problem(f"{label}: {len(late)} bursts accepted more than {STOP_SLACK} cycles after the error handshake at cycle {error_cycle} ({len(after)} after it in all): {listed}")
+
+        # Require every issued write to get its W beats and response
+        open_writes = [txn for txn in writes if txn.done_cycle is None]
+        if open_writes:
+            self.problem(f"{label}: {len(open_writes)} write bursts without all W beats or without a response, first {open_writes[0]}")
+        open_reads = [txn for txn in reads if txn.done_cycle is None]
+        if open_reads:
+            self.problem(f"{label}: {len(open_reads)} read bursts without their last beat, first {open_reads[0]}")
+
+        # Require one bus error record, written after the last response
+        records = [record for record in bench.host.records[mark:] if (record.queue, record.ring_index) == (job.queue, job.index)]
+        if len(records) != 1 or records[0].status != Status.BUS_ERROR or records[0].tag != job.tag:
+            self.problem(f"{label}: records {[str(record) for record in records]}, expected one with tag {job.tag} and BUS_ERROR")
+        record = record_write(bench, job)
+        last_response = max((txn.done_cycle for txn in every if txn.done_cycle is not None), default=error_cycle)
+        if record.valid_cycle <= last_response:
+            self.problem(f"{label}: record offered on AW at cycle {record.valid_cycle}, not after the last response of the command at cycle {last_response}")
+
+        # Require the error registers and interrupt to name the command
+        await bench.host.service()
+        info = await self.env.apb.read(REG_ERR_INFO)
+        ident = await self.env.apb.read(REG_ERR_TAG)
+        if info & 0x3FF != int(Status.BUS_ERROR) | (job.queue << 8) or ident & 0xFFFF != job.tag:
+            self.problem(f"{label}: ERR_INFO 0x{info:x} and ERR_TAG {ident}, expected status 7 on queue {job.queue} and tag {job.tag}")
+        if not bench.host.irq_seen & IRQ_ERROR:
+            self.problem(f"{label}: no ERROR interrupt")
+
+        # Require the attention job to run across the error
+        first = min(txn.issue_cycle for txn in self.kv_reads(attention.submitted))
+        last = record_write(bench, attention).issue_cycle
+        if not first < error_cycle < last:
+            self.problem(f"{label}: the attention job ran from its first KV read at cycle {first} to its record at cycle {last}, not across the error at cycle {error_cycle}, so the case was not produced")
+
+        delays = ", ".join(f"+{txn.issue_cycle - error_cycle}" for txn in after)
+        print(
+            f"{label}: {job.record.status_name.lower()}, error at cycle {error_cycle}, {len(reads)} reads and {len(writes)} writes, "
+            f"{len(after)} accepted after the error ({delays or 'none'}), record offered at +{record.valid_cycle - error_cycle}, "
+            f"attention {attention.record.status_name.lower()}",
+            flush=True,
+        )
+
+    async def finish(self, what):
+        """Collect any late record, then compare every job and the memory with the model."""
+        await self.env.cycles(500)
+        await self.bench.collect()
+        final_check(self.bench, self.problems, what)
+        await self.env.finish()
+
+
+async def start_trials(dut, seed):
+    env, bench = await start_bench(dut)
+    await bench.program_slot(ATTENTION_SLOT, attention_config())
+    await bench.program_slot(COMPRESS_SLOT, compress_config())
+    return CommandTrials(env, bench, np.random.default_rng(seed))
+
+
+@cocotb.test()
+async def copy_read_errors(dut):
+    trials = await start_trials(dut, 401)
+    await trials.sweep("copy", "read")
+    await trials.finish("copy read errors")
+
+
+@cocotb.test()
+async def copy_write_errors(dut):
+    trials = await start_trials(dut, 402)
+    await trials.sweep("copy", "write")
+    await trials.finish("copy write errors")
+
+
+@cocotb.test()
+async def compress_read_errors(dut):
+    trials = await start_trials(dut, 403)
+    await trials.sweep("compress", "read")
+    await trials.finish("compress read errors")
+
+
+@cocotb.test()
+async def compress_write_errors(dut):
+    trials = await start_trials(dut, 404)
+    await trials.sweep("compress", "write")
+    await trials.finish("compress write errors")
+
+
+@cocotb.test()
+async def errors_on_the_last_transfer(dut):
+    trials = await start_trials(dut, 405)
+
+    # Fail the last read beat and the last write response, where nothing is left to stop
+    for rotation, kind in enumerate(("copy", "compress")):
+        for turn, direction in enumerate(("read", "write")):
+            target = (await trials.probe(kind, direction))["end"]
+            await trials.trial(kind, direction, target, RESPONSES[(rotation + turn) % 2][0])
+    await trials.finish("errors on the last transfer")
+
+
+@pytest.mark.sim
+@pytest.mark.parametrize("config, case", sim_cases(__file__))
+def test_command_errors(config, case):
+    run_cocotb("test_command_errors", config, testcase=case)
