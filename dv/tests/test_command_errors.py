@@ -12,8 +12,10 @@ from sk_tb.bench import COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS
 from sk_tb.host import IRQ_ERROR, LINE_BYTES, REG_ERR_INFO, REG_ERR_TAG, CompressDescriptor, CopyDescriptor, SlotConfig, Status, to_bf16_bits
 from sk_tb.runner import run_cocotb, sim_cases
 
-# Cycles the engine may take after an error handshake before its last burst is accepted
+# Cycles the engine may take after an error handshake before it stops offering addresses
 STOP_SLACK = 64
+HOLD_CYCLES = 200
+FOLLOW_LINES = (40, 24)
 COMMAND_RING = 0
 ATTENTION_RING = 1
 ATTENTION_SLOT = 0
@@ -115,6 +117,23 @@ class CommandTrials:
     def kv_reads(self, since):
         return [txn for port in (self.env.mem.r0, self.env.mem.r1) for txn in port.log if txn.id in KV_READ_IDS and txn.issue_cycle >= since]
 
+    async def alone(self, descriptor, label):
+        """Run one command with nothing beside it and require success, so that its destination is compared bit for bit."""
+        job = await self.bench.submit(COMMAND_RING, descriptor, label=label)
+        self.bench.expect_status(job, Status.SUCCESS)
+        await self.bench.wait(jobs=[job])
+        if job.record.status != Status.SUCCESS:
+            self.problem(f"{job.label}: {job.record.status_name}")
+        return job
+
+    async def follow(self, kind, label):
+        """Run a short copy, and after a compress also a compress, whose destinations must hold none of the failed command's beats."""
+        k_lines, v_lines = FOLLOW_LINES
+        descriptor = CopyDescriptor(tag=self.bench.host.take_tag(), src_page=self.copy_source, dst_page=self.bench.host.pages.alloc(), k_lines=k_lines, v_lines=v_lines)
+        await self.alone(descriptor, f"copy of {k_lines} K and {v_lines} V lines after the {label}")
+        if kind == "compress":
+            await self.alone(self.descriptor(kind, self.bench.host.pages.alloc()), f"compress after the {label}")
+
     async def run(self, kind, label, target_frame=None, failing=False):
         """Start the attention job, then the command once the attention reads KV; return both jobs and the destination frame."""
         bench = self.bench
@@ -160,11 +179,32 @@ class CommandTrials:
         if job.record.status != Status.SUCCESS:
             self.problem(f"{job.label}: {job.record.status_name}")
 
-    async def trial(self, kind, direction, target, resp):
+    async def hold_ready(self, direction, error):
+        """Hold AWREADY, or ARREADY of R1, low from the failing burst's address handshake until HOLD_CYCLES after its error."""
+        port = self.env.mem.w if direction == "write" else self.env.mem.r1
+        setting = "awready_stall" if direction == "write" else "arready_stall"
+
+        def failing():
+            return next((txn for txn in reversed(port.log) if any(entry is error for entry in txn.failing)), None)
+
+        while failing() is None:
+            await self.env.cycles(1)
+        txn = failing()
+        saved = getattr(port.config, setting)
+        setattr(port.config, setting, 1.0)
+        while not (txn.error_beats if direction == "read" else txn.done_cycle is not None):
+            await self.env.cycles(1)
+        await self.env.cycles(HOLD_CYCLES)
+        setattr(port.config, setting, saved)
+        self.bench.log.info("%s held from the address of %s until cycle %d", "AWREADY" if direction == "write" else "ARREADY of r1", txn, self.env.cycle)
+
+    async def trial(self, kind, direction, target, resp, hold=False):
         """Fail one beat of the command's reads or one burst of its writes, then check how the command stopped."""
         bench = self.bench
         name = dict(RESPONSES)[resp]
         label = f"{kind} with {name} on {target.describe(direction)}"
+        if hold:
+            label += f", {'AWREADY' if direction == 'write' else 'ARREADY'} held low"
 
         # Arm the error on the source frame or on a new destination frame
         target_frame = bench.host.pages.alloc()
@@ -174,11 +214,16 @@ class CommandTrials:
         else:
             address = frame_span(bench, target_frame)[0] + target.offset
             error = self.env.mem.inject_error(address, LINE_BYTES, read=False, port="w", ids={COPY_WRITE_ID}, bursts=1, resp=resp)
+        holder = cocotb.start_soon(self.hold_ready(direction, error)) if hold else None
         bench.host.irq_seen = 0
         mark = len(bench.host.records)
         job, attention, _ = await self.run(kind, label, target_frame, failing=True)
         self.env.mem.remove_error(error)
+        if holder is not None and not holder.done():
+            holder.cancel()
+            raise AssertionError(f"{label}: the command completed before the ready hold ended")
         await self.check_trial(label, job, attention, kind, direction, target, resp, target_frame, mark)
+        await self.follow(kind, label)
 
     async def check_trial(self, label, job, attention, kind, direction, target, resp, target_frame, mark):
         bench = self.bench
@@ -207,13 +252,14 @@ class CommandTrials:
             self.problem(f"{label}: the failed burst {hit} never ended")
             return
 
-        # Require no burst accepted later than the slack after the error handshake
+        # Require no address offered later than the slack after the error handshake
         every = reads + writes
-        after = [txn for txn in every if txn.issue_cycle > error_cycle]
-        late = [txn for txn in after if txn.issue_cycle > error_cycle + STOP_SLACK]
+        offered = [txn for txn in every if txn.valid_cycle > error_cycle]
+        accepted = [txn for txn in every if txn.issue_cycle > error_cycle]
+        late = [txn for txn in offered if txn.valid_cycle > error_cycle + STOP_SLACK]
         if late:
-            listed = "; ".join(f"{txn} at +{txn.issue_cycle - error_cycle}" for txn in late[:4])
-            self.problem(f"{label}: {len(late)} bursts accepted more than {STOP_SLACK} cycles after the error handshake at cycle {error_cycle} ({len(after)} after it in all): {listed}")
+            listed = "; ".join(f"{txn} offered at +{txn.valid_cycle - error_cycle}" for txn in late[:4])
+            self.problem(f"{label}: {len(late)} bursts offered more than {STOP_SLACK} cycles after the error handshake at cycle {error_cycle} ({len(offered)} after it in all): {listed}")
 
         # Require every issued write to get its W beats and response
         open_writes = [txn for txn in writes if txn.done_cycle is None]
@@ -247,11 +293,11 @@ class CommandTrials:
         if not first < error_cycle < last:
             self.problem(f"{label}: the attention job ran from its first KV read at cycle {first} to its record at cycle {last}, not across the error at cycle {error_cycle}, so the case was not produced")
 
-        delays = ", ".join(f"+{txn.issue_cycle - error_cycle}" for txn in after)
+        delays = ", ".join(f"+{txn.valid_cycle - error_cycle}" for txn in offered)
         print(
             f"{label}: {job.record.status_name.lower()}, error at cycle {error_cycle}, {len(reads)} reads and {len(writes)} writes, "
-            f"{len(after)} accepted after the error ({delays or 'none'}), record offered at +{record.valid_cycle - error_cycle}, "
-            f"attention {attention.record.status_name.lower()}",
+            f"{len(offered)} offered after the error ({delays or 'none'}), {len(accepted)} accepted after it, "
+            f"record offered at +{record.valid_cycle - error_cycle}, attention {attention.record.status_name.lower()}",
             flush=True,
         )
 
@@ -308,6 +354,18 @@ async def errors_on_the_last_transfer(dut):
             target = (await trials.probe(kind, direction))["end"]
             await trials.trial(kind, direction, target, RESPONSES[(rotation + turn) % 2][0])
     await trials.finish("errors on the last transfer")
+
+
+@cocotb.test()
+async def errors_with_ready_held(dut):
+    trials = await start_trials(dut, 406)
+
+    # Hold AWREADY across a copy write error, then ARREADY across a read error in the V plane of a compress
+    target = (await trials.probe("copy", "write"))["first"]
+    await trials.trial("copy", "write", target, RESP_SLVERR, hold=True)
+    target = (await trials.probe("compress", "read"))["middle"]
+    await trials.trial("compress", "read", target, RESP_DECERR, hold=True)
+    await trials.finish("errors with ready held")
 
 
 @pytest.mark.sim
