@@ -22,6 +22,7 @@ ATTENTION_SLOT = 0
 COMPRESS_SLOT = 1
 ATTENTION_TOKENS = 1024
 RESPONSES = ((RESP_SLVERR, "SLVERR"), (RESP_DECERR, "DECERR"))
+FALLBACK = "compress of noise"
 POSITIONS = ("first", "middle", "last")
 
 # A failing read beat carries this byte everywhere instead of the source data
@@ -66,7 +67,7 @@ def choose_targets(bursts, base):
 
 
 class CommandTrials:
-    """One copy and one compress source frame, and a long attention job on the other ring beside every command."""
+    """Source frames for a copy, a compress and a compress that falls back to raw planes, and a long attention job on the other ring beside every command."""
 
     def __init__(self, env, bench, rng):
         self.env = env
@@ -88,6 +89,12 @@ class CommandTrials:
             values = to_bf16_bits(rng.standard_normal(config.page * config.head_dim))
             bench.host.memory.write_array(pages.plane_address(self.compress_source, plane), values)
 
+        # Give the fallback source random bit patterns without NaNs, which no stream can shorten
+        self.noise_source = pages.alloc()
+        for plane in (0, 1):
+            noise = rng.integers(0, 1 << 16, size=config.page * config.head_dim, dtype=np.uint16) & np.uint16(0xBFFF)
+            bench.host.memory.write_array(pages.plane_address(self.noise_source, plane), noise)
+
     def problem(self, text):
         self.bench.log.error("%s", text)
         self.problems.append(text)
@@ -95,13 +102,13 @@ class CommandTrials:
     # Commands
 
     def source(self, kind):
-        return self.copy_source if kind == "copy" else self.compress_source
+        return {"copy": self.copy_source, "compress": self.compress_source, FALLBACK: self.noise_source}[kind]
 
     def descriptor(self, kind, target_frame):
         tag = self.bench.host.take_tag()
         if kind == "copy":
             return CopyDescriptor(tag=tag, src_page=self.copy_source, dst_page=target_frame, k_lines=self.half_lines, v_lines=self.half_lines)
-        return CompressDescriptor(tag=tag, slot=COMPRESS_SLOT, generation=self.bench.host.generations[COMPRESS_SLOT], src_page=self.compress_source, dst_page=target_frame)
+        return CompressDescriptor(tag=tag, slot=COMPRESS_SLOT, generation=self.bench.host.generations[COMPRESS_SLOT], src_page=self.source(kind), dst_page=target_frame)
 
     def side(self, direction, kind, target_frame):
         """Port, ID and frame of the command's reads or writes."""
@@ -126,13 +133,19 @@ class CommandTrials:
             self.problem(f"{job.label}: {job.record.status_name}")
         return job
 
-    async def follow(self, kind, label):
-        """Run a short copy, and after a compress also a compress, whose destinations must hold none of the failed command's beats."""
+    async def short_copy(self, label):
         k_lines, v_lines = FOLLOW_LINES
         descriptor = CopyDescriptor(tag=self.bench.host.take_tag(), src_page=self.copy_source, dst_page=self.bench.host.pages.alloc(), k_lines=k_lines, v_lines=v_lines)
         await self.alone(descriptor, f"copy of {k_lines} K and {v_lines} V lines after the {label}")
-        if kind == "compress":
-            await self.alone(self.descriptor(kind, self.bench.host.pages.alloc()), f"compress after the {label}")
+
+    async def follow(self, kind, label):
+        """Run a short copy, and after a compress also a compress, whose destinations must hold none of the failed command's beats."""
+
+        # Leave the copy after a raw fallback to its own case, so that a failure there does not hide the other trials
+        if kind != FALLBACK:
+            await self.short_copy(label)
+        if kind != "copy":
+            await self.alone(self.descriptor(kind, self.bench.host.pages.alloc()), f"{kind} after the {label}")
 
     async def run(self, kind, label, target_frame=None, failing=False):
         """Start the attention job, then the command once the attention reads KV; return both jobs and the destination frame."""
@@ -366,6 +379,33 @@ async def errors_with_ready_held(dut):
     target = (await trials.probe("compress", "read"))["middle"]
     await trials.trial("compress", "read", target, RESP_DECERR, hold=True)
     await trials.finish("errors with ready held")
+
+
+@cocotb.test()
+async def compress_fallback_errors(dut):
+    trials = await start_trials(dut, 407)
+
+    # Fail reads and writes of the compressed pass and of the raw pass that follows it
+    for turn, direction in enumerate(("read", "write")):
+        targets = await trials.probe(FALLBACK, direction)
+        for position in POSITIONS:
+            await trials.trial(FALLBACK, direction, targets[position], RESPONSES[(turn + POSITIONS.index(position)) % 2][0])
+    await trials.finish("errors on a compress that falls back to raw planes")
+
+
+@cocotb.test()
+async def copy_after_raw_fallback(dut):
+    trials = await start_trials(dut, 408)
+
+    # Follow a clean compress that falls back to raw planes with a short copy
+    await trials.alone(trials.descriptor(FALLBACK, trials.bench.host.pages.alloc()), f"clean {FALLBACK}")
+    await trials.short_copy(f"clean {FALLBACK}")
+
+    # Do the same after one whose first read fails
+    target = (await trials.probe(FALLBACK, "read"))["first"]
+    await trials.trial(FALLBACK, "read", target, RESP_SLVERR)
+    await trials.short_copy(f"failed {FALLBACK}")
+    await trials.finish("copy after a raw fallback")
 
 
 @pytest.mark.sim
