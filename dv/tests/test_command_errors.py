@@ -37,6 +37,7 @@ class Target:
     length: int
     index: int
     count: int
+    skip: int
 
     def describe(self, direction):
         if direction == "write":
@@ -61,8 +62,11 @@ def choose_targets(bursts, base):
     targets = {}
     for position, (index, beat) in chosen.items():
         txn = bursts[index]
-        start = (txn.addr & ~(LINE_BYTES - 1)) - base
-        targets[position] = Target(position, start + LINE_BYTES * beat, beat, txn.length, index, count)
+        address = (txn.addr & ~(LINE_BYTES - 1)) + LINE_BYTES * beat
+
+        # Count earlier bursts on the same line, as the raw pass of a fallback compress reads and writes every line again
+        skip = sum(1 for earlier in bursts[:index] if earlier.overlaps(address, address + LINE_BYTES))
+        targets[position] = Target(position, address - base, beat, txn.length, index, count, skip)
     return targets
 
 
@@ -211,6 +215,23 @@ class CommandTrials:
         setattr(port.config, setting, saved)
         self.bench.log.info("%s held from the address of %s until cycle %d", "AWREADY" if direction == "write" else "ARREADY of r1", txn, self.env.cycle)
 
+    async def arm(self, kind, direction, target, resp, target_frame, armed, hold):
+        """Arm the error once the target line's earlier bursts are accepted, then hold READY if asked."""
+        port, ident, frame = self.side(direction, kind, target_frame)
+        address = frame_span(self.bench, frame)[0] + target.offset
+        since = self.env.cycle
+        while len([txn for txn in port.log if txn.id == ident and txn.issue_cycle >= since and txn.overlaps(address, address + LINE_BYTES)]) < target.skip:
+            await self.env.cycles(1)
+
+        # Fail the beat that touches the line on a read, the whole burst on a write
+        if direction == "read":
+            error = self.env.mem.inject_error(address, LINE_BYTES, write=False, port="r1", ids={ident}, bursts=1, resp=resp, fill=ERROR_FILL)
+        else:
+            error = self.env.mem.inject_error(address, LINE_BYTES, read=False, port="w", ids={ident}, bursts=1, resp=resp)
+        armed.append(error)
+        if hold:
+            await self.hold_ready(direction, error)
+
     async def trial(self, kind, direction, target, resp, hold=False):
         """Fail one beat of the command's reads or one burst of its writes, then check how the command stopped."""
         bench = self.bench
@@ -219,22 +240,17 @@ class CommandTrials:
         if hold:
             label += f", {'AWREADY' if direction == 'write' else 'ARREADY'} held low"
 
-        # Arm the error on the source frame or on a new destination frame
         target_frame = bench.host.pages.alloc()
-        if direction == "read":
-            address = frame_span(bench, self.source(kind))[0] + target.offset
-            error = self.env.mem.inject_error(address, LINE_BYTES, write=False, port="r1", ids={COPY_READ_ID}, bursts=1, resp=resp, fill=ERROR_FILL)
-        else:
-            address = frame_span(bench, target_frame)[0] + target.offset
-            error = self.env.mem.inject_error(address, LINE_BYTES, read=False, port="w", ids={COPY_WRITE_ID}, bursts=1, resp=resp)
-        holder = cocotb.start_soon(self.hold_ready(direction, error)) if hold else None
+        armed = []
+        task = cocotb.start_soon(self.arm(kind, direction, target, resp, target_frame, armed, hold))
         bench.host.irq_seen = 0
         mark = len(bench.host.records)
         job, attention, _ = await self.run(kind, label, target_frame, failing=True)
-        self.env.mem.remove_error(error)
-        if holder is not None and not holder.done():
-            holder.cancel()
-            raise AssertionError(f"{label}: the command completed before the ready hold ended")
+        for error in armed:
+            self.env.mem.remove_error(error)
+        if not task.done():
+            task.cancel()
+            raise AssertionError(f"{label}: the command completed before its error was armed or before the ready hold ended")
         await self.check_trial(label, job, attention, kind, direction, target, resp, target_frame, mark)
         await self.follow(kind, label)
 
@@ -252,6 +268,8 @@ class CommandTrials:
         hit = failed[0]
         if hit.resp != resp:
             self.problem(f"{label}: {hit} answered resp {hit.resp}, expected {resp}")
+        if mine.index(hit) != target.index:
+            self.problem(f"{label}: the error hit {direction} {mine.index(hit) + 1} of {len(mine)}, so the case was not produced")
         if direction == "read":
             expected = (target.offset + frame_span(bench, self.source(kind))[0] - (hit.addr & ~(LINE_BYTES - 1))) // LINE_BYTES
             if [beat for beat, _ in hit.error_beats] != [expected] or hit.length != target.length:
