@@ -81,7 +81,7 @@ class CommandTrials:
         pages = bench.host.pages
         self.half_lines = (1 << pages.frame_shift) // 2 // LINE_BYTES
 
-        # Fill the attention sequence and both source frames
+        # Fill the attention sequence and the copy and compress sources
         self.seq = bench.host.new_sequence(1, bench.host.slots[ATTENTION_SLOT])
         bench.host.fill_random(self.seq, ATTENTION_TOKENS, rng)
         self.copy_source = pages.alloc()
@@ -93,7 +93,7 @@ class CommandTrials:
             values = to_bf16_bits(rng.standard_normal(config.page * config.head_dim))
             bench.host.memory.write_array(pages.plane_address(self.compress_source, plane), values)
 
-        # Give the fallback source random bit patterns without NaNs, which no stream can shorten
+        # Give the fallback source random bit patterns without NaN or infinity, which no Rice stream shortens
         self.noise_source = pages.alloc()
         for plane in (0, 1):
             noise = rng.integers(0, 1 << 16, size=config.page * config.head_dim, dtype=np.uint16) & np.uint16(0xBFFF)
