@@ -283,7 +283,7 @@ module sk_append_copy_copy
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || state == COPY_BASE) begin
+    if (!rst_n || accept) begin
       fallback <= 1'b0;
     end else if (state == COPY_RUN && !failed && phase_done && encode && overflow) begin
       fallback <= 1'b1;

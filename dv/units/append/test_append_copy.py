@@ -809,6 +809,19 @@ async def compress_pages(dut):
             log(f"compress D={dim} P={page} with a wild {wild} plane fell back to {result[1]} raw lines")
             job += 1
 
+    # A copy right after a raw fallback is a plain copy
+    for plane in range(2):
+        for index in range(8):
+            bench.memory[frame(28) + plane * HALF_FRAME + 64 * index] = random.getrandbits(512)
+    event = await bench.command(job % 8, False, 28, 29, 8, 8)
+    assert event[2] == ST_SUCCESS and event[3] == 0, f"copy after a fallback {event}"
+    for plane in range(2):
+        for index in range(8):
+            offset = plane * HALF_FRAME + 64 * index
+            assert bench.memory.get(frame(29) + offset) == bench.memory[frame(28) + offset], f"copy after a fallback plane {plane} line {index}"
+    log("copy right after a raw fallback wrote its lines and reported success")
+    job += 1
+
     # A read error completes the command with a bus error
     dim, page = shapes[0]
     elements = dim * page
