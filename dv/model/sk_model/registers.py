@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from .spec import DEFAULT_BUILD, RING_COUNT, SLOT_COUNT, EngineState, SlotConfig
+from .spec import DEFAULT_BUILD, RING_COUNT, SLOT_COUNT, EngineState, SlotConfig, Status
 
 ID_VALUE = 0x534B5041
 RING_BLOCK = 0x100
@@ -16,6 +16,10 @@ IRQ_COMPLETION = 1 << 0
 IRQ_ERROR = 1 << 1
 IRQ_DRAINED_SHIFT = 4
 IRQ_MASK = IRQ_COMPLETION | IRQ_ERROR | 0xF << IRQ_DRAINED_SHIFT
+
+ERR_INFO_QUEUE_SHIFT = 8
+ERR_INFO_OWN_SHIFT = 16
+ERR_INFO_MASK = 0xFF | 0x3 << ERR_INFO_QUEUE_SHIFT | 0xFF << ERR_INFO_OWN_SHIFT
 
 RING_PAUSE = 1 << 0
 RING_DRAIN = 1 << 1
@@ -33,6 +37,7 @@ COUNTERS = [
     "BTC_MISSES",
     "FENCE_LAST",
     "FENCE_MAX",
+    "RECORDS_LOST",
 ]
 
 
@@ -68,8 +73,9 @@ def register_map(build=DEFAULT_BUILD):
         Register("FRAME_SHIFT", 0x018, "RW", 0x3F, 13),
         Register("IRQ_STATUS", 0x020, "W1C", IRQ_MASK, 0, dynamic=True),
         Register("IRQ_ENABLE", 0x024, "RW", IRQ_MASK, 0),
-        Register("ERR_INFO", 0x028, "RO", 0x3FF, 0, dynamic=True),
-        Register("ERR_TAG", 0x02C, "RO", 0xFFFF, 0, dynamic=True),
+        Register("ERR_INFO", 0x028, "RO", ERR_INFO_MASK, 0, dynamic=True),
+        Register("ERR_TAG", 0x02C, "RO", 0xFFFFFFFF, 0, dynamic=True),
+        Register("ERR_SLOT", 0x030, "RO", 0xFFFF, 0, dynamic=True),
     ]
     for queue in range(RING_COUNT):
         prefix = f"RING{queue}_"
@@ -111,6 +117,11 @@ def register_map(build=DEFAULT_BUILD):
 
 
 SLOT_FIELDS = ["cfg", "window", "score_scale", "k_scale", "v_scale", "k_inv_scale", "v_inv_scale"]
+
+
+def err_info(status, queue, own=0):
+    """ERR_INFO word: status, queue, and the own status of a lost record."""
+    return (status & 0xFF) | (queue & 0x3) << ERR_INFO_QUEUE_SHIFT | (own & 0xFF) << ERR_INFO_OWN_SHIFT
 
 
 def strobe_mask(strobe):
@@ -191,6 +202,36 @@ class RegisterFile:
             generation = (self.values[generation_offset] + 1) & 0xFFFF
             self.values[generation_offset] = generation
             self.active[slot] = SlotConfig(**words, generation=generation)
+
+    def record_written(self, record, lost=False):
+        """Apply the end of one record write; lost when its write response was an error.
+
+        A lost record counts once in JOBS_DONE, JOBS_FAILED and RECORDS_LOST,
+        raises COMPLETION and ERROR, leaves status 8 with its own status in
+        ERR_INFO and its completion-ring index in ERR_SLOT.
+        """
+        failed = lost or record.status != Status.SUCCESS
+        size = self.lookup("CRING_SIZE").offset
+        tail = self.lookup("CRING_TAIL").offset
+        entries = 1 << min(max(self.values[size] & 0x1F, 1), 16)
+        slot = self.values[tail] % entries
+        self.values[tail] = (slot + 1) % entries
+        self._count("JOBS_DONE")
+        if failed:
+            self._count("JOBS_FAILED")
+        self.values[0x020] |= IRQ_COMPLETION | (IRQ_ERROR if failed else 0)
+        if lost:
+            self._count("RECORDS_LOST")
+            self.values[0x028] = err_info(Status.RECORD_LOST, record.queue, record.status)
+            self.values[0x030] = slot
+        elif failed:
+            self.values[0x028] = err_info(record.status, record.queue)
+        if failed:
+            self.values[0x02C] = (record.tag & 0xFFFF) | (record.ring_index & 0xFFFF) << 16
+
+    def _count(self, name):
+        offset = self.lookup(name).offset
+        self.values[offset] = (self.values[offset] + 1) & 0xFFFFFFFF
 
     def expected(self, offset, idle=True):
         """Expected read data, care mask and PSLVERR."""
