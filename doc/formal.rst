@@ -480,7 +480,7 @@ unit-test survivors to the top-level selection.
 Fault rows
 ----------
 
-Rows 127 to 129 are not drawn. Each puts back, as a one-line change, a design fault that a top-level case found and that was then fixed, so that the case that found it is shown to catch it. Their operator reads ``restore fault``, and they are deliberate test bugs like the drawn rows. Row 127 lets a cancelled control read reach AR (killed by the fetch unit case ``cancelled_query_reads`` in 147 s). Row 128 keeps finalize writing a job whose own write failed (killed by the finalize unit case ``finalize_write_error_stop`` in ``test_finalize[l64_d64]`` in 37 s, and by ``test_bus_errors[small-output_and_lse_write_errors]``, which found it, in 166 s). Row 129 ends a drain on a paused ring (killed by the queue manager unit case ``abort_with_drain_waiting_on_paused_ring`` in 39 s, and by ``test_cross_cases[small-abort_of_paused_ring_with_drain_waiting]``, which found it, in 144 s). Each ran alone with ``python3 scripts/mutants.py run --only <id>``. Row 128 first removed the whole new term, which left a signal unused and did not build, so it now breaks the term's test for the head job instead.
+Rows 127 to 130 are not drawn. Each puts back, as a one-line change, a design fault that a top-level case found and that was then fixed, so that the case that found it is shown to catch it. Their operator reads ``restore fault``, and they are deliberate test bugs like the drawn rows. Row 127 lets a cancelled control read reach AR (killed by the fetch unit case ``cancelled_query_reads`` in 147 s). Row 128 keeps finalize writing a job whose own write failed (killed by the finalize unit case ``finalize_write_error_stop`` in ``test_finalize[l64_d64]`` in 37 s, and by ``test_bus_errors[small-output_and_lse_write_errors]``, which found it, in 166 s). Row 129 ends a drain on a paused ring (killed by the queue manager unit case ``abort_with_drain_waiting_on_paused_ring`` in 39 s, and by ``test_cross_cases[small-abort_of_paused_ring_with_drain_waiting]``, which found it, in 144 s). Row 130 puts back the single prefetched descriptor per ring, with which weighted round-robin fell back to plain round-robin for single-page jobs (killed by the queue manager unit cases ``read_ahead_pause_and_enable``, ``read_ahead_abort``, ``read_ahead_read_error`` and ``read_ahead_drain_tail`` in 29 s). Each ran alone with ``python3 scripts/mutants.py run --only <id>``. Row 128 first removed the whole new term, which left a signal unused and did not build, so it now breaks the term's test for the head job instead.
 
 Mutant results
 --------------

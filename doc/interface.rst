@@ -321,7 +321,7 @@ Descriptor rings, q = 0..3, block at 0x100 + 0x20*q:
      - \
 
 Ring indices wrap at 2^SIZE. Descriptor i is at BASE + 64*i. The ring is empty when HEAD == TAIL; the host must keep at most 2^SIZE - 1 descriptors announced. BASE and SIZE may be changed only while the ring is empty.
-The engine reads descriptors ahead of dispatch, so that a ring whose turn comes has a checked descriptor ready. A ring holds at most DESC_AHEAD (4) descriptors that are read or being read and not yet dispatched or completed, the one at HEAD included. It reads only announced descriptors (from HEAD up to TAIL, modulo the ring size), each exactly once, in ring order. It stops reading ahead while CTRL.ENABLE is clear, except for the descriptors that an abort must complete. BASE and SIZE are taken when a read is issued, so a change made while the ring is empty applies to the next descriptor read. HEAD and TAIL are compared and used modulo 2^SIZE, so a ring that is empty stays empty after a SIZE change, and its next descriptor is read at index HEAD mod 2^SIZE. Reading ahead never moves HEAD: HEAD moves by one when the descriptor at HEAD is dispatched, or completed without dispatch (rejected, aborted or unreadable), and every validation check of Validation, the generation check included, is made at dispatch. A descriptor whose read returns an error completes with tag 0 and bus error when it reaches HEAD, and the ring goes on with the next one.
+The engine reads descriptors ahead of dispatch, so that a ring whose turn comes has a checked descriptor ready. A ring holds at most DESC_AHEAD = 4 descriptors that are read or being read and not yet dispatched or completed, the one at HEAD included. It reads only announced descriptors (from HEAD up to TAIL, modulo the ring size), each exactly once, in ring order. It stops reading ahead while CTRL.ENABLE is clear, except for the descriptors that an abort must complete. BASE and SIZE are taken when a read is issued, so a change made while the ring is empty applies to the next descriptor read. HEAD and TAIL are compared and used modulo 2^SIZE, so a ring that is empty stays empty after a SIZE change, and its next descriptor is read at index HEAD mod 2^SIZE. Reading ahead never moves HEAD: HEAD moves by one when the descriptor at HEAD is dispatched, or completed without dispatch (rejected, aborted or unreadable), and every validation check of Validation, the generation check included, is made at dispatch. A descriptor whose read returns an error completes with tag 0 and bus error when it reaches HEAD, and the ring goes on with the next one.
 
 Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. A ring keeps its turn for WEIGHT consecutive dispatches, or until it has no dispatchable head. A descriptor completed at HEAD without dispatch (rejected, aborted or unreadable) counts as one of these dispatches. When every ring has independent attention descriptors announced (valid, with no new rows on a sequence, layer and KV head that another job has in flight), each ring's share of the dispatches stays within 5 percentage points of its weight over the sum of the weights, also with jobs of a single page.
 
@@ -469,7 +469,7 @@ Configuration slots, s = 0..7, block at 0x400 + 0x40*s. Offsets 0x00 to 0x18 are
      - [15:0] active generation
      - 0
 
-A commit takes effect at the clock edge that ends its APB transfer (the edge that samples PSEL, PENABLE and PREADY high). A dispatch at that edge or earlier uses the old configuration and generation, and a dispatch at a later edge uses the new ones. A dispatch takes the active configuration and generation of one cycle together, so a job never sees a half-committed slot. With the engine otherwise idle (a single announced descriptor on an empty engine, no new rows, and the job's block-table line already cached), an attention job's Q read is offered on AR of port 0 exactly DISPATCH_TO_Q (TBD) cycles after its dispatch edge, so you can place a commit against a dispatch from the ports.
+A commit takes effect at the clock edge that ends its APB transfer (the edge that samples PSEL, PENABLE and PREADY high). A dispatch at that edge or earlier uses the old configuration and generation, and a dispatch at a later edge uses the new ones. A dispatch takes the active configuration and generation of one cycle together, so a job never sees a half-committed slot. With the engine otherwise idle (a single announced descriptor on an empty engine, no new rows, and the job's block-table line already cached), an attention job's Q read is offered on AR of port 0 exactly DISPATCH_TO_Q = 9 cycles after its dispatch edge (the ninth edge after the dispatch edge is the first that samples its ARVALID high), so you can place a commit against a dispatch from the ports.
 
 
 Memory structures

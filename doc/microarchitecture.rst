@@ -206,7 +206,7 @@ This section follows one attention job from its descriptor to its record. The un
 Dispatch
 ~~~~~~~~
 
-The queue manager keeps one prefetched descriptor per ring. Three cycles after the descriptor beat returns, its checks are complete (opcode, fields, slot codes, slot generation, the same-sequence hazard) and the ring offers it. The weighted round-robin picks among the rings whose head can take its resources: a free job-table entry for any descriptor, plus a free context for an attention job, an idle ``cmd`` for copy and compress, an idle ``inval`` for an invalidation. The winner takes the lowest free job-table entry, whose index becomes the job id. For an attention job the dispatch register builds ``sk_job_t`` from the descriptor and the active slot of that cycle, computes ``score_c`` with one FP32 multiply for FP8 slots, and raises ``dispatch.valid`` four cycles after the grant.
+Each ring of the queue manager reads up to four descriptors ahead of its HEAD. Three cycles after a descriptor reaches the head of the ring's read-ahead FIFO, its checks are complete (opcode, fields, slot codes, slot generation, the same-sequence hazard) and the ring offers it. The weighted round-robin picks among the rings whose head can take its resources: a free job-table entry for any descriptor, plus a free context for an attention job, an idle ``cmd`` for copy and compress, an idle ``inval`` for an invalidation. The winner takes the lowest free job-table entry, whose index becomes the job id. For an attention job the dispatch register builds ``sk_job_t`` from the descriptor and the slot fields registered with its checks, computes ``score_c`` with one FP32 multiply for FP8 slots, and raises ``dispatch.valid`` four cycles after the grant.
 
 Q load
 ~~~~~~
@@ -243,16 +243,16 @@ Finalize and completion
 Register bank
 -------------
 
-``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly, so a dispatch in the cycle after the commit sees the new slot. ``sk_regs_counters`` holds eight 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses) and the last and largest fence latency. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle.
+``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly. The ring checks register them, so a grant sees a commit from the second cycle after its edge (see Queue manager). ``sk_regs_counters`` holds eight 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses) and the last and largest fence latency. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle.
 
 Queue manager
 -------------
 
 ``sk_queue_mgr`` contains four ``sk_queue_ring`` instances, the shared descriptor reader ``sk_queue_fetch``, the arbiter ``sk_queue_dispatch``, the job table ``sk_queue_table`` and the record writer ``sk_queue_record``.
 
-Each ring holds one descriptor buffer with the states empty, reading and held. It requests the next descriptor only in the second empty cycle after the head moves, so the registered read address already points at the new head. ``sk_queue_fetch`` owns one request register that the rings share round-robin, reads one beat per descriptor on ``desc_rd`` and returns the responses in order through a 4-entry ring-number FIFO. Response space needs no check, because a ring has at most one read outstanding and its buffer is reserved.
+Each ring keeps a read pointer ahead of HEAD and a read-ahead FIFO of DESC_AHEAD = 4 entries, each a descriptor beat with its read-error bit. The FIFO output is the descriptor at HEAD, and a grant pops it. A 3-bit count holds the descriptors read or in flight and not yet dispatched or completed, the one at HEAD included. The ring requests a read while this count is below DESC_AHEAD and below the distance from HEAD to TAIL, and, with CTRL.ENABLE clear, only while it is also below the distance from HEAD to an abort's recorded tail. Every such limit is a distance from HEAD modulo the ring size, so it holds across the wrap and after a SIZE change on an empty ring. The read address is registered from BASE and the read pointer, so a ring skips the cycle after each issue. ``sk_queue_fetch`` owns one request register that the rings share round-robin, reads one beat per descriptor on ``desc_rd`` and returns the responses in order through a 16-entry ring-number FIFO, one entry for every read that four rings can have in flight. Response space needs no check, because a ring issues a read only with its FIFO entry counted.
 
-The checks of a held descriptor take two registered stages. The first registers the descriptor-only checks (opcode, qtok, range, new rows against qpos0, alignment, copy line counts against half a frame). The second adds the slot checks (slot codes, head dimension against ``MAX_HEAD_DIM``, ``G*qtok <= 64``, new rows inside the range, generation) and the hazard check against the job table, and registers the result as the offered head. A ring offers its head only while the slot generation still equals the checked one, so a commit after the check holds the head back until it is checked again. A rejected descriptor (bad descriptor, stale slot, unreadable descriptor, aborted) is dispatched as a reject that takes a job-table entry and completes at once.
+The checks of the descriptor at the FIFO output take two registered stages, and they restart whenever the output changes or an abort arrives. The first registers the descriptor-only checks (opcode, qtok, range, new rows against qpos0, alignment, copy line counts against half a frame). The second adds the slot checks (slot codes, head dimension against ``MAX_HEAD_DIM``, ``G*qtok <= 64``, new rows inside the range, generation) and the hazard check against the job table, and registers the result as the offered head. The second stage also registers the descriptor's slot fields, and a grant takes them from there together with the checked status. A grant therefore uses the slot and generation of the cycle before it. The register bank updates a committed slot at the edge that ends the first access cycle of the COMMIT transfer, one edge before the transfer ends, so a grant at the edge that ends the transfer still uses the old slot and a grant at any later edge the new one. An abort request reaches the rings and the job table through one more register for the same reason: a grant at the edge that ends the ABORT transfer dispatches normally, and the abort applies from the next cycle. A rejected descriptor (bad descriptor, stale slot, unreadable descriptor, aborted) is dispatched as a reject that takes a job-table entry and completes at once.
 
 ``sk_queue_dispatch`` runs ``sk_wrr_arb`` over the rings whose head is offered and whose resources are free. It leaves one idle cycle after a grant, which lets the ring checks see the new table entry. Only one attention dispatch is in flight at a time, and a context stays reserved from its grant until the store shows it taken. Commands and invalidations leave through registered ``cmd`` and ``inval`` requests.
 
@@ -266,12 +266,16 @@ The job table holds per entry the kind, the record fields, the completion flags 
 
    * - Step
      - Cycles
-   * - descriptor beat to ring offer
-     - 3 (buffer register, two check stages)
+   * - descriptor beat to ring offer, FIFO empty
+     - 3 (FIFO register, two check stages)
+   * - grant to the next offer of the same ring, FIFO not empty
+     - 3 (two check stages after the pop)
    * - grant to next grant
      - at least 2
    * - grant to ``dispatch.valid``
      - 4 (entry and dispatch registers, 2-cycle FP32 multiply, valid register)
+   * - grant to the Q read on AR of port 0, engine otherwise idle
+     - 9 (edge that takes the grant to the first edge that samples ARVALID high)
    * - complete entry to record AW
      - 1
 

@@ -57,14 +57,24 @@ bind sk_queue_mgr sk_queue_mgr_chk u_queue_mgr_chk (
 bind sk_queue_ring sk_queue_ring_chk u_ring_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .buffer_state (buffer_state),
+    .enable       (enable),
     .fetch_request(fetch_request),
     .fetch_issue  (fetch_issue),
     .load_valid   (load_valid),
+    .ahead_ready  (ahead_ready),
+    .ahead_count  (ahead_count),
+    .ahead        (ahead),
+    .head_valid   (head_valid),
     .offer        (offer),
     .grant        (grant),
     .announced    (announced),
+    .abort_walk   (abort_walk),
+    .abort_tail   (abort_tail),
+    .tail         (tail),
+    .read_index   (read_index),
+    .head_index   (head_index),
     .ring_head    (ring_head),
+    .read_pointer (read_pointer),
     .index_mask   (index_mask)
 );
 

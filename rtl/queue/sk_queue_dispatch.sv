@@ -10,7 +10,6 @@ module sk_queue_dispatch
     input  sk_queue_head_t       [  QUEUES-1:0]      head,
     input  logic                 [  QUEUES-1:0][7:0] weight,
     output logic                 [  QUEUES-1:0]      grant,
-    input  sk_slot_t             [   SLOTS-1:0]      slot,
     input  logic                                     free_valid,
     input  logic                 [   JOB_W-1:0]      free_entry,
     output logic                                     alloc_valid,
@@ -100,7 +99,7 @@ module sk_queue_dispatch
   assign winner_dst_page = copy_view.dst_page;
   assign winner_k_lines = copy_view.k_lines;
   assign winner_v_lines = copy_view.v_lines;
-  assign winner_slot = slot[winner_head.desc.slot];
+  assign winner_slot = winner_head.slot;
 
   // Leave one cycle after a grant so the ring checks see the new entry
   always_ff @(posedge clk) begin

@@ -2,6 +2,7 @@
 
 module sk_queue_fetch
   import sk_pkg::*;
+  import sk_queue_pkg::DESC_AHEAD;
 (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -15,7 +16,9 @@ module sk_queue_fetch
            sk_rd_if.client                          desc_rd
 );
 
-  localparam int OrderWidth = $clog2(QUEUES + 1);
+  // Every ring may have DESC_AHEAD reads in flight on the in-order control read ID
+  localparam int OrderDepth = QUEUES * DESC_AHEAD;
+  localparam int OrderWidth = $clog2(OrderDepth + 1);
 
   logic [    QUEUES-1:0] grant;
   logic [   QUEUE_W-1:0] grant_index;
@@ -70,7 +73,7 @@ module sk_queue_fetch
   // Ring of every accepted read, answered in order
   sk_fifo #(
       .WIDTH(QUEUE_W),
-      .DEPTH(QUEUES)
+      .DEPTH(OrderDepth)
   ) u_order (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -83,7 +86,7 @@ module sk_queue_fetch
       .count    (order_count)
   );
 
-  // Every read has its buffer reserved, so responses are taken whenever out of reset
+  // Every read has its FIFO entry reserved, so responses are taken whenever out of reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       desc_rd.rsp_ready <= 1'b0;

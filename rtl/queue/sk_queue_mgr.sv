@@ -63,6 +63,9 @@ module sk_queue_mgr
   sk_status_e       [EVENT_SOURCES-1:0]             event_status;
   logic             [EVENT_SOURCES-1:0][      63:0] event_data;
 
+  // Ring aborts, taken at the edge that ends their APB transfer
+  logic             [       QUEUES-1:0]             abort_request;
+
   // Completion records
   logic                                             record_start;
   logic             [        JOB_W-1:0]             record_start_entry;
@@ -79,6 +82,16 @@ module sk_queue_mgr
     end
   end
 
+  // Delay each abort request by one edge, because the register bank decodes it one edge before
+  // the transfer ends and a grant at that edge must still dispatch
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_request <= '0;
+    end else begin
+      abort_request <= cfg.abort_request;
+    end
+  end
+
   // Rings
   for (genvar q = 0; q < QUEUES; q++) begin : g_ring
     sk_queue_ring #(
@@ -92,7 +105,7 @@ module sk_queue_mgr
         .ring_tail           (cfg.ring[q].tail),
         .ring_pause          (cfg.ring[q].pause),
         .drain_request       (cfg.drain_request[q]),
-        .abort_request       (cfg.abort_request[q]),
+        .abort_request       (abort_request[q]),
         .slot                (slot),
         .slot_gen            (slot_gen),
         .frame_shift         (cfg.frame_shift),
@@ -138,7 +151,6 @@ module sk_queue_mgr
       .head       (head),
       .weight     (weight),
       .grant      (grant),
-      .slot       (slot),
       .free_valid (free_valid),
       .free_entry (free_entry),
       .alloc_valid(alloc_valid),
@@ -204,7 +216,7 @@ module sk_queue_mgr
       .event_data        (event_data),
       .inval_done_valid  (inval.done_valid),
       .inval_done_job    (inval.done_job),
-      .abort_request     (cfg.abort_request),
+      .abort_request     (abort_request),
       .record_start      (record_start),
       .record_start_entry(record_start_entry),
       .record_done       (record_done),

@@ -6,6 +6,9 @@ package sk_queue_pkg;
   localparam int KEY_W = SEQ_W + LAYER_W + HEAD_W;
   localparam int EVENT_SOURCES = 6;
 
+  // Descriptors each ring reads ahead of HEAD: in flight, waiting and the checked head
+  localparam int DESC_AHEAD = 4;
+
   // Job classes after validation
   typedef enum logic [1:0] {
     KIND_ATTENTION = 2'd0,
@@ -21,6 +24,7 @@ package sk_queue_pkg;
     logic                    abort_mark;
     logic [RING_INDEX_W-1:0] index;
     logic [ROWS_W-1:0]       rows;
+    sk_slot_t                slot;
     sk_desc_t                desc;
   } sk_queue_head_t;
 

@@ -1,4 +1,4 @@
-// Descriptor ring head, checks, drain and abort
+// Descriptor ring read-ahead, head checks, drain and abort
 
 module sk_queue_ring
   import sk_pkg::*;
@@ -37,75 +37,89 @@ module sk_queue_ring
     output logic                                         aborting
 );
 
-  typedef enum logic [1:0] {
-    BUFFER_EMPTY,
-    BUFFER_READING,
-    BUFFER_HELD
-  } buffer_state_e;
-
   localparam int CheckedAge = 2;
+  localparam int AheadWidth = $clog2(DESC_AHEAD + 1);
+  localparam int EntryWidth = DATA_W + 1;
 
-  buffer_state_e                    buffer_state;
-  logic                             was_empty;
-  logic          [             1:0] age;
-  sk_desc_t                         desc;
-  logic          [     LINES_W-1:0] copy_k_lines;
-  logic          [     LINES_W-1:0] copy_v_lines;
-  logic                             read_error;
-  logic          [RING_INDEX_W-1:0] index_mask;
-  logic          [RING_INDEX_W-1:0] tail;
-  logic          [RING_INDEX_W-1:0] drain_tail;
-  logic          [RING_INDEX_W-1:0] abort_tail;
-  logic          [      DATA_W-1:0] descriptor_data;
-  logic                             announced;
-  logic                             abort_range;
-  logic                             abort_walk;
-  logic                             drain_stop;
-
-  // The copy view of the buffer is read only for its line counts
+  // Read-ahead: read pointer, descriptors read or in flight, and the FIFO whose output is HEAD
+  logic         [RING_INDEX_W-1:0] read_pointer;
+  logic         [  AheadWidth-1:0] ahead;
+  logic                            issued;
+  logic         [RING_INDEX_W-1:0] head_index;
+  logic         [RING_INDEX_W-1:0] read_index;
+  logic         [RING_INDEX_W-1:0] announced_count;
+  logic         [RING_INDEX_W-1:0] abort_count;
+  logic                            read_allowed;
+  logic                            abort_read;
+  logic                            head_valid;
+  logic         [  EntryWidth-1:0] head_entry;
+  // FIFO space and fill, read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  sk_cmd_desc_t                     copy_view;
+  logic                            ahead_ready;
+  logic         [  AheadWidth-1:0] ahead_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [             1:0] age;
+  sk_desc_t                        desc;
+  logic         [     LINES_W-1:0] copy_k_lines;
+  logic         [     LINES_W-1:0] copy_v_lines;
+  logic                            read_error;
+  logic         [RING_INDEX_W-1:0] index_mask;
+  logic         [RING_INDEX_W-1:0] tail;
+  logic         [RING_INDEX_W-1:0] drain_tail;
+  logic         [RING_INDEX_W-1:0] abort_tail;
+  logic         [      DATA_W-1:0] descriptor_data;
+  logic                            announced;
+  logic                            abort_range;
+  logic                            abort_walk;
+  logic                            drain_stop;
+
+  // The copy view of the head is read only for its line counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  sk_cmd_desc_t                    copy_view;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Descriptor-only checks
-  logic                             opcode_known;
-  sk_job_kind_e                     opcode_kind;
-  logic                             attention_bad;
-  logic                             lines_bad;
-  logic                             checked_known;
-  sk_job_kind_e                     checked_kind;
-  logic                             checked_compress;
-  logic                             checked_attention_bad;
-  logic                             checked_lines_bad;
-  logic                             checked_has_new;
-  logic          [       TOKEN_W:0] checked_new_end;
+  logic                            opcode_known;
+  sk_job_kind_e                    opcode_kind;
+  logic                            attention_bad;
+  logic                            lines_bad;
+  logic                            checked_known;
+  sk_job_kind_e                    checked_kind;
+  logic                            checked_compress;
+  logic                            checked_attention_bad;
+  logic                            checked_lines_bad;
+  logic                            checked_has_new;
+  logic         [       TOKEN_W:0] checked_new_end;
 
   // Slot and table checks
-  sk_head_dim_e                     head_dim;
-  logic          [             3:0] head_group_m1;
-  sk_page_e                         head_page;
-  logic          [       GEN_W-1:0] head_gen;
-  logic          [             8:0] row_product;
-  logic                             head_dim_too_large;
-  logic                             slot_code_bad;
-  logic                             rows_bad;
-  logic                             new_end_bad;
-  logic          [        JOBS-1:0] key_match;
-  sk_job_kind_e                     kind_next;
-  sk_status_e                       status_next;
-  logic                             blocked_next;
-  sk_job_kind_e                     offered_kind;
-  sk_status_e                       offered_status;
-  logic                             offered_abort_mark;
-  logic                             offered_blocked;
-  logic          [       GEN_W-1:0] offered_gen;
-  logic          [      ROWS_W-1:0] offered_rows;
+  sk_head_dim_e                    head_dim;
+  logic         [             3:0] head_group_m1;
+  sk_page_e                        head_page;
+  logic         [       GEN_W-1:0] head_gen;
+  logic         [             8:0] row_product;
+  logic                            head_dim_too_large;
+  logic                            slot_code_bad;
+  logic                            rows_bad;
+  logic                            new_end_bad;
+  logic         [        JOBS-1:0] key_match;
+  sk_job_kind_e                    kind_next;
+  sk_status_e                      status_next;
+  logic                            blocked_next;
+  sk_job_kind_e                    offered_kind;
+  sk_status_e                      offered_status;
+  logic                            offered_abort_mark;
+  logic                            offered_blocked;
+  sk_slot_t                        offered_slot;
+  logic         [      ROWS_W-1:0] offered_rows;
 
+  // Ring indices are used modulo the ring size, also right after a SIZE change
   assign index_mask = RING_INDEX_W'((17'd1 << ring_size_log2) - 1'b1);
   assign tail = ring_tail & index_mask;
-  assign announced = ring_head != tail;
-  assign abort_range = abort_walk && ring_head != abort_tail;
-  assign drain_stop = draining && ring_head == drain_tail;
+  assign head_index = ring_head & index_mask;
+  assign read_index = read_pointer & index_mask;
+  assign announced = head_index != tail;
+  assign abort_range = abort_walk && head_index != abort_tail;
+  assign drain_stop = draining && head_index == drain_tail;
   assign desc = sk_desc_t'(descriptor_data);
 
   // Line counts of the copy view
@@ -113,50 +127,66 @@ module sk_queue_ring
   assign copy_k_lines = copy_view.k_lines;
   assign copy_v_lines = copy_view.v_lines;
 
-  // Descriptor buffer
+  // Read-ahead FIFO of descriptors with their read-error bit. Its output is the descriptor at
+  // HEAD, and a grant pops it. A read is issued only while the FIFO has room for it counting
+  // the reads in flight, so a returning descriptor always finds space.
+  sk_fifo #(
+      .WIDTH(EntryWidth),
+      .DEPTH(DESC_AHEAD)
+  ) u_ahead (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (load_valid),
+      .in_ready (ahead_ready),
+      .in_data  ({load_error, load_data}),
+      .out_valid(head_valid),
+      .out_ready(grant),
+      .out_data (head_entry),
+      .count    (ahead_count)
+  );
+
+  assign read_error = head_entry[DATA_W];
+  assign descriptor_data = head_entry[DATA_W-1:0];
+
+  // Head, read pointer and the count of descriptors read ahead of HEAD
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      buffer_state <= BUFFER_EMPTY;
-      was_empty <= 1'b0;
-      age <= '0;
-      read_error <= 1'b0;
       ring_head <= '0;
+      read_pointer <= '0;
+      ahead <= '0;
+      issued <= 1'b0;
+      age <= '0;
     end else begin
-      was_empty <= buffer_state == BUFFER_EMPTY;
-      if (buffer_state == BUFFER_HELD && age != 2'(CheckedAge)) begin
-        age <= age + 1'b1;
-      end
+      issued <= fetch_issue;
+      ahead  <= ahead + AheadWidth'(fetch_issue) - AheadWidth'(grant);
       if (fetch_issue) begin
-        buffer_state <= BUFFER_READING;
-      end
-      if (load_valid) begin
-        buffer_state <= BUFFER_HELD;
-        read_error <= load_error;
-        age <= '0;
-      end
-      if (abort_request) begin
-        age <= '0;
+        read_pointer <= (read_index + 1'b1) & index_mask;
       end
       if (grant) begin
-        buffer_state <= BUFFER_EMPTY;
+        ring_head <= (head_index + 1'b1) & index_mask;
+      end
+
+      // A new head, a grant or an abort restarts the two check stages
+      if (!head_valid || grant || abort_request) begin
         age <= '0;
-        ring_head <= (ring_head + 1'b1) & index_mask;
+      end else if (age != 2'(CheckedAge)) begin
+        age <= age + 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_valid) begin
-      descriptor_data <= load_data;
-    end
-  end
+  // Read the next announced descriptor while fewer than DESC_AHEAD are ahead of HEAD, with
+  // CTRL.ENABLE set or, for an abort, up to its recorded tail. Both limits are distances from
+  // HEAD, so they hold across the wrap. The address register follows the read pointer one
+  // cycle after an issue, so the ring skips that cycle.
+  assign announced_count = (tail - head_index) & index_mask;
+  assign abort_count = (abort_tail - head_index) & index_mask;
+  assign abort_read = abort_walk && RING_INDEX_W'(ahead) < abort_count;
+  assign read_allowed = RING_INDEX_W'(ahead) < announced_count && ahead != AheadWidth'(DESC_AHEAD);
+  assign fetch_request = read_allowed && !issued && (enable || abort_read);
 
-  // Prefetch the head once the address has followed the last head move
-  assign fetch_request = buffer_state == BUFFER_EMPTY && was_empty && announced
-                      && (enable || abort_range);
-
   always_ff @(posedge clk) begin
-    fetch_addr <= ring_base + ADDR_W'({ring_head, LINE_SHIFT'(0)});
+    fetch_addr <= ring_base + ADDR_W'({read_index, LINE_SHIFT'(0)});
   end
 
   // Opcode class
@@ -272,22 +302,23 @@ module sk_queue_ring
     offered_status <= status_next;
     offered_abort_mark <= abort_range;
     offered_blocked <= blocked_next;
-    offered_gen <= head_gen;
+    offered_slot <= slot[desc.slot];
     offered_rows <= ROWS_W'(row_product);
   end
 
-  // Offer a checked head. The slot must not have been committed since the check, and a finished
-  // drain holds the ring for the cycle before the register bank shows PAUSE.
-  assign offer = buffer_state == BUFFER_HELD && age == 2'(CheckedAge) && !abort_request
-              && !drain_stop && !drained && !offered_blocked && head_gen == offered_gen
-              && (offered_abort_mark || (enable && !ring_pause));
+  // Offer a checked head. The check stage registers the slot with its generation, so a grant
+  // uses the slot of the cycle before it and a commit is seen from the edge after its transfer.
+  // A finished drain holds the ring for the cycle before the register bank shows PAUSE.
+  assign offer = head_valid && age == 2'(CheckedAge) && !abort_request && !drain_stop && !drained
+              && !offered_blocked && (offered_abort_mark || (enable && !ring_pause));
 
   always_comb begin
     head.kind = offered_kind;
     head.status = offered_status;
     head.abort_mark = offered_abort_mark;
-    head.index = ring_head;
+    head.index = head_index;
     head.rows = offered_rows;
+    head.slot = offered_slot;
     head.desc = desc;
   end
 
@@ -324,7 +355,7 @@ module sk_queue_ring
       abort_walk <= 1'b1;
       abort_tail <= tail;
     end else begin
-      if (ring_head == abort_tail) begin
+      if (head_index == abort_tail) begin
         abort_walk <= 1'b0;
       end
       if (aborting && !abort_range && !queue_aborting) begin

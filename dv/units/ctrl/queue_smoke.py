@@ -2,13 +2,14 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from ctrl_env import (
     CMD_DESC,
     COUNTERS,
     CRING_BASE_HI,
     CRING_BASE_LO,
+    CRING_HEAD,
     CRING_TAIL,
     CTRL,
     ERR_INFO,
@@ -578,3 +579,418 @@ async def random_traffic(dut):
         len(commands.cmds),
         len(commands.invals),
     )
+
+
+# Read-ahead: descriptors each ring reads ahead of HEAD (DESC_AHEAD in the specification)
+DESC_AHEAD = 4
+RING_BYTES = 16 * 64
+
+
+def ring_reads(bench, queue, base=None, size=RING_BYTES):
+    """Ring indices of the descriptor reads of one ring, in request order."""
+    base = RING_BASE[queue] if base is None else base
+    return [(addr - base) // 64 for addr in bench.mem.requests if base <= addr < base + size]
+
+
+def assert_read_once(bench, queue, expected, base=None, size=RING_BYTES):
+    reads = ring_reads(bench, queue, base, size)
+    assert reads == list(expected), f"ring {queue} read indices {reads}, expected {list(expected)}"
+
+
+def release_done(bench):
+    """Finish every attention dispatch not finished yet: free its context, once the store shows
+    it taken, and send its output event."""
+    finished = getattr(bench, "finished", 0)
+    while finished < len(bench.store.jobs):
+        ctx, job = bench.store.jobs[finished]
+        if (bench.store.free >> ctx) & 1:
+            break
+        finished += 1
+        bench.store.release(ctx)
+        bench.events.send("finalize", job["job"], EV_OUTPUT_DONE, ST_SUCCESS, 0)
+    bench.finished = finished
+
+
+async def release_all(bench, done, limit=3000):
+    """Finish every attention dispatch as it comes, until done() holds."""
+    for _ in range(limit):
+        release_done(bench)
+        if done():
+            return
+        await FallingEdge(bench.dut.clk)
+    raise AssertionError(
+        f"jobs did not finish: {len(bench.store.jobs)} dispatched, {len(bench.records.records)} records, "
+        f"tags {[hex(record['tag']) for record in bench.records.records]}, reads {[hex(addr) for addr in bench.mem.requests]}"
+    )
+
+
+async def wait_drained(bench, queue, limit=40):
+    """Poll IRQ_STATUS until DRAINED[queue] is set."""
+    for _ in range(limit):
+        if (await bench.apb.read(IRQ_STATUS)) & (1 << (4 + queue)):
+            return
+        await idle_cycles(bench.dut, 10)
+    raise AssertionError(f"ring {queue} not DRAINED")
+
+
+async def idle_cycles(dut, count):
+    for _ in range(count):
+        await FallingEdge(dut.clk)
+
+
+@cocotb.test()
+async def read_ahead_pause_and_enable(dut):
+    """A paused ring reads DESC_AHEAD descriptors ahead and dispatches none; with CTRL.ENABLE clear
+    nothing is read; HEAD moves only at dispatch and every descriptor is read once."""
+    await start(dut, seed=21)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+
+    # Paused ring: the read-ahead fills and stops
+    await apb.write(ring_reg(0, "CTRL"), 0x1)
+    await bench.post(0, [attention_desc(tag=0x500 + i, seq_id=50 + i) for i in range(6)])
+    await idle_cycles(dut, 200)
+    assert_read_once(bench, 0, range(DESC_AHEAD))
+    assert not bench.store.jobs, "a paused ring dispatched"
+    assert await apb.read(ring_reg(0, "HEAD")) == 0, "HEAD moved for descriptors read ahead"
+    dut._log.info("paused ring read %d of 6 descriptors ahead and dispatched none", DESC_AHEAD)
+
+    # CTRL.ENABLE clear: no dispatch from the unpaused ring and no read of another ring
+    await apb.write(CTRL, 0)
+    await apb.write(ring_reg(0, "CTRL"), 0)
+    await bench.post(1, [attention_desc(tag=0x510 + i, seq_id=60 + i) for i in range(3)])
+    await idle_cycles(dut, 200)
+    assert not bench.store.jobs, "dispatch with CTRL.ENABLE clear"
+    assert_read_once(bench, 0, range(DESC_AHEAD))
+    assert_read_once(bench, 1, [])
+    dut._log.info("CTRL.ENABLE clear held dispatch and reads")
+
+    # Enable: both rings run in ring order, each descriptor read once
+    await apb.write(CTRL, 1)
+    await release_all(bench, lambda: len(bench.records.records) == 9)
+    for queue, tags in ((0, range(0x500, 0x506)), (1, range(0x510, 0x513))):
+        for index, tag in enumerate(tags):
+            record = bench.record(tag)
+            assert record["status"] == ST_SUCCESS and record["queue"] == queue and record["ring_index"] == index, record
+        ring_order = [job["tag"] for _, job in bench.store.jobs if job["tag"] in tags]
+        assert ring_order == list(tags), f"ring {queue} dispatched {ring_order}"
+    assert_read_once(bench, 0, range(6))
+    assert_read_once(bench, 1, range(3))
+    assert await apb.read(ring_reg(0, "HEAD")) == 6 and await apb.read(ring_reg(1, "HEAD")) == 3
+    dut._log.info("after enable both rings dispatched in ring order with one read per descriptor")
+
+
+@cocotb.test()
+async def read_ahead_abort(dut):
+    """An abort completes every descriptor up to its tail exactly once as aborted, those read
+    ahead and those read after the request, on a paused ring and with CTRL.ENABLE clear."""
+    await start(dut, seed=23)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+
+    # One running job, then four descriptors read ahead on the paused ring and two more not read
+    await bench.post(2, [attention_desc(tag=0x600, seq_id=70)])
+    await bench.wait_dispatch(1)
+    await apb.write(ring_reg(2, "CTRL"), 0x1)
+    await bench.post(2, [attention_desc(tag=0x601 + i, seq_id=71 + i) for i in range(6)])
+    await idle_cycles(dut, 150)
+    assert_read_once(bench, 2, range(1 + DESC_AHEAD))
+
+    # Abort with the engine disabled: the rest is read for its tags and completed as aborted
+    await apb.write(CTRL, 0)
+    await apb.write(ring_reg(2, "CTRL"), 0x5)
+    for tag in range(0x601, 0x607):
+        record = await bench.wait_record(tag)
+        assert record["status"] == ST_ABORTED and record["ring_index"] == tag - 0x600, record
+    assert_read_once(bench, 2, range(7))
+    assert len(bench.store.jobs) == 1, "an aborted descriptor was dispatched"
+    release_done(bench)
+    record = await bench.wait_record(0x600)
+    assert record["status"] == ST_ABORTED, record
+    dut._log.info("abort completed the running job, four read-ahead and two later descriptors once each")
+
+    # A descriptor announced after the abort is held by PAUSE and by CTRL.ENABLE, then runs
+    await bench.post(2, [attention_desc(tag=0x607, seq_id=77)])
+    await idle_cycles(dut, 150)
+    assert_read_once(bench, 2, range(7))
+    await apb.write(CTRL, 1)
+    await idle_cycles(dut, 150)
+    assert_read_once(bench, 2, range(8))
+    assert len(bench.store.jobs) == 1 and bench.record(0x607) is None, "paused ring dispatched after the abort"
+    await apb.write(ring_reg(2, "CTRL"), 0)
+    await release_all(bench, lambda: bench.record(0x607) is not None)
+    assert bench.record(0x607)["status"] == ST_SUCCESS
+    assert await apb.read(ring_reg(2, "HEAD")) == 8
+    for tag in range(0x600, 0x608):
+        bench.record(tag)  # each tag completed at most once
+    assert len(bench.records.records) == 8
+    dut._log.info("descriptor after the abort ran once PAUSE was cleared")
+
+
+@cocotb.test()
+async def read_ahead_read_error(dut):
+    """A read error in the middle of the read-ahead completes that descriptor with bus error and
+    tag 0 at HEAD, and the ring goes on with the next one."""
+    await start(dut, seed=25)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+    bench.mem.error_addrs.add(RING_BASE[3] + 64 * 2)
+
+    await apb.write(ring_reg(3, "CTRL"), 0x1)
+    await bench.post(3, [attention_desc(tag=0x700 + i, seq_id=80 + i) for i in range(6)])
+    await idle_cycles(dut, 150)
+    assert_read_once(bench, 3, range(DESC_AHEAD))
+    assert not bench.records.records, "a descriptor completed on the paused ring"
+    await apb.write(ring_reg(3, "CTRL"), 0)
+    await release_all(bench, lambda: len(bench.records.records) == 6)
+    by_index = {record["ring_index"]: record for record in bench.records.records}
+    assert by_index[2]["status"] == ST_BUS and by_index[2]["tag"] == 0 and by_index[2]["queue"] == 3, by_index[2]
+    for index in (0, 1, 3, 4, 5):
+        assert by_index[index]["status"] == ST_SUCCESS and by_index[index]["tag"] == 0x700 + index, by_index[index]
+    assert [job["tag"] for _, job in bench.store.jobs] == [0x700, 0x701, 0x703, 0x704, 0x705]
+    assert_read_once(bench, 3, range(6))
+    assert await apb.read(ring_reg(3, "HEAD")) == 6
+    assert (await apb.read(ERR_INFO)) & 0xFF == ST_BUS
+    dut._log.info("unreadable descriptor 2 completed with bus error and tag 0, the others ran")
+
+
+@cocotb.test()
+async def read_ahead_drain_tail(dut):
+    """A drain whose recorded tail lies inside the read-ahead dispatches nothing past it; the
+    descriptors read ahead beyond it stay held and are not read again."""
+    await start(dut, seed=27)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+
+    # Two running jobs, a drain at tail 3 with one more waiting, then three descriptors more
+    await bench.post(1, [attention_desc(tag=0x800 + i, seq_id=90 + i) for i in range(3)])
+    await bench.wait_dispatch(2)
+    await apb.write(ring_reg(1, "CTRL"), 0x2)
+    await bench.post(1, [attention_desc(tag=0x803 + i, seq_id=93 + i) for i in range(3)])
+    await idle_cycles(dut, 150)
+    assert_read_once(bench, 1, range(2 + DESC_AHEAD))
+
+    # Finish every job up to the tail; the drain then pauses the ring
+    release_done(bench)
+    _, job = await bench.wait_dispatch(3)
+    assert job["tag"] == 0x802
+    await release_all(bench, lambda: bench.record(0x802) is not None)
+    await wait_drained(bench, 1)
+    await idle_cycles(dut, 100)
+    assert await apb.read(ring_reg(1, "CTRL")) == 0x1, "ring not paused by its drain"
+    assert len(bench.store.jobs) == 3, "a descriptor past the drain tail was dispatched"
+    assert await apb.read(ring_reg(1, "HEAD")) == 3
+    dut._log.info("drain stopped at tail 3 with descriptors 3 and 4 read ahead")
+
+    # Clear PAUSE: the descriptors past the tail run without a second read
+    await apb.write(ring_reg(1, "CTRL"), 0)
+    await release_all(bench, lambda: len(bench.records.records) == 6)
+    assert [job["tag"] for _, job in bench.store.jobs] == list(range(0x800, 0x806))
+    assert_read_once(bench, 1, range(6))
+    dut._log.info("descriptors past the drain tail ran after PAUSE was cleared")
+
+
+@cocotb.test()
+async def read_ahead_base_and_size_change(dut):
+    """BASE and SIZE written while the ring is empty apply to the next descriptor read, and HEAD
+    is used modulo the new size."""
+    await start(dut, seed=29)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+
+    await bench.post(0, [attention_desc(tag=0x900 + i, seq_id=100 + i) for i in range(10)])
+    await release_all(bench, lambda: len(bench.records.records) == 10)
+    assert await apb.read(ring_reg(0, "HEAD")) == 10
+    await apb.write(CRING_HEAD, 10)
+
+    # Move the empty ring to a new base with 8 entries, where HEAD 10 is index 2
+    new_base = 0x90000
+    await apb.write(ring_reg(0, "BASE_LO"), new_base)
+    await apb.write(ring_reg(0, "SIZE"), 3)
+    assert (await apb.read(ring_reg(0, "STATUS"))) & 0x8, "ring not empty after the SIZE change"
+    await idle_cycles(dut, 50)
+    assert_read_once(bench, 0, [], base=new_base, size=8 * 64)
+    tags = []
+    for step in range(7):
+        index = (2 + step) % 8
+        tag = 0x910 + step
+        bench.mem.put(new_base + 64 * index, attention_desc(tag=tag, seq_id=110 + step))
+        tags.append((index, tag))
+    await apb.write(ring_reg(0, "TAIL"), (2 + 7) % 8)
+    await release_all(bench, lambda: len(bench.records.records) == 17)
+    for index, tag in tags:
+        record = bench.record(tag)
+        assert record["status"] == ST_SUCCESS and record["ring_index"] == index, record
+    assert [job["tag"] for _, job in bench.store.jobs[10:]] == [tag for _, tag in tags]
+    assert_read_once(bench, 0, [2, 3, 4, 5, 6, 7, 0], base=new_base, size=8 * 64)
+    assert_read_once(bench, 0, range(10))
+    assert await apb.read(ring_reg(0, "HEAD")) == 1
+    dut._log.info("reads followed the new BASE from HEAD modulo the new SIZE and wrapped")
+
+
+@cocotb.test()
+async def pause_and_drain_orders(dut):
+    """PAUSE and DRAIN written together or one after the other within a few cycles: nothing is
+    dispatched while PAUSE is set, and the drain ends only with PAUSE clear, then pauses the ring."""
+    await start(dut, seed=31)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+
+    # Each ring gets three descriptors (two run at once, one waits for a context) and one order
+    orders = {0: [0x3], 1: [0x1, 0x3], 2: [0x2, 0x1], 3: [0x3]}
+    for queue, writes in orders.items():
+        tags = [0xA00 + 0x10 * queue + i for i in range(3)] if queue != 3 else []
+        start_jobs = len(bench.store.jobs)
+        if tags:
+            await bench.post(queue, [attention_desc(tag=tag, seq_id=120 + tag % 64) for tag in tags])
+            await bench.wait_dispatch(start_jobs + 2)
+            await idle_cycles(dut, 30)
+        for value in writes:
+            await apb.write(ring_reg(queue, "CTRL"), value)
+        label = " then ".join(f"0x{value:x}" for value in writes)
+
+        # Nothing more is dispatched, and the drain waits, while PAUSE stays set
+        frozen = len(bench.store.jobs)
+        assert frozen == start_jobs + (2 if tags else 0), f"ring {queue} ({label}) dispatched around the writes"
+        release_done(bench)
+        for _ in range(4):
+            await idle_cycles(dut, 75)
+            assert len(bench.store.jobs) == frozen, f"ring {queue} ({label}) dispatched while PAUSE was set"
+            status = await apb.read(ring_reg(queue, "STATUS"))
+            assert status & 0x3 == 0x3, f"ring {queue} ({label}) STATUS 0x{status:x} while paused with the drain waiting"
+            assert not (await apb.read(IRQ_STATUS)) & (1 << (4 + queue)), f"ring {queue} ({label}) DRAINED while PAUSE was set"
+        for tag in tags[:2]:
+            assert bench.record(tag)["status"] == ST_SUCCESS
+
+        # Clear PAUSE: the rest up to the tail runs, then the drain ends and pauses the ring
+        await apb.write(ring_reg(queue, "CTRL"), 0)
+        await release_all(bench, lambda: all(bench.record(tag) is not None for tag in tags))
+        await wait_drained(bench, queue)
+        await idle_cycles(dut, 10)
+        assert await apb.read(ring_reg(queue, "CTRL")) == 0x1, f"ring {queue} ({label}) not paused by its drain"
+        assert await apb.read(ring_reg(queue, "STATUS")) & 0x3 == 0x1
+        await apb.write(IRQ_STATUS, 0xFF)
+        dut._log.info("ring %d (%s): drain waited for PAUSE to clear, then ended and paused the ring", queue, label)
+
+
+@cocotb.test()
+async def commit_edge_against_dispatch(dut):
+    """A descriptor of the old generation granted at or before the edge that ends a COMMIT
+    transfer runs with the old configuration, and one granted later fails with stale slot. The
+    grant is swept across the edge by freeing a context at a chosen cycle."""
+    await start(dut, seed=33)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+    store = bench.store
+    grant = dut.u_queue_mgr.grant
+    outcomes = set()
+
+    for step in range(8):
+        free_at = step
+        generation = await apb.read(slot_reg(0, "GENERATION"))
+        old_scale = f32_bits(0.125 * (step + 1))
+        new_scale = f32_bits(0.125 * (step + 2))
+        await apb.write(slot_reg(0, "SCORE_SCALE"), new_scale)
+
+        # Hold the checked head back with no free context
+        store.free = 0
+        tag = 0xB00 + step
+        await bench.post(0, [attention_desc(tag=tag, seq_id=130 + step, generation=generation)])
+        await idle_cycles(dut, 40)
+
+        # Commit, and free a context a chosen number of cycles after the transfer starts
+        ends, grants = [], []
+        commit = None
+        for cycle in range(14):
+            await FallingEdge(dut.clk)
+            if cycle == 1:
+                commit = cocotb.start_soon(apb.write(slot_reg(0, "COMMIT"), 1))
+            if cycle == 1 + free_at:
+                store.free = 0b01
+            await ReadOnly()
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value):
+                ends.append(cycle)
+            if int(grant.value):
+                grants.append(cycle)
+        await FallingEdge(dut.clk)
+        await commit
+        await release_all(bench, lambda: bench.record(tag) is not None)
+        record = bench.record(tag)
+        end = ends[0]
+        dispatched = [job for _, job in store.jobs if job["tag"] == tag]
+        if not grants:
+            raise AssertionError(f"step {step}: no grant within 12 cycles of the commit")
+        assert len(grants) == 1 and grants[0] > 0, f"step {step}: grants in cycles {grants}"
+        old = grants[0] <= end
+        when = "before" if grants[0] < end else "at" if grants[0] == end else "after"
+        outcomes.add(when)
+        if old:
+            assert record["status"] == ST_SUCCESS and dispatched, f"step {step}: {record}"
+            score = dispatched[0]["score_c"]
+            assert score == old_scale, f"step {step}: score_c 0x{score:08x}, expected the old 0x{old_scale:08x}"
+        else:
+            assert record["status"] == ST_STALE_SLOT and not dispatched, f"step {step}: {record}"
+        await apb.write(CRING_HEAD, len(bench.records.records) % 16)
+        dut._log.info("grant %d cycles %s the edge that ends the commit: %s", abs(grants[0] - end), when, "dispatched" if dispatched else "stale slot")
+    assert outcomes == {"before", "at", "after"}, f"the sweep did not reach every side of the edge: {outcomes}"
+
+
+@cocotb.test()
+async def abort_edge_against_dispatch(dut):
+    """An invalidation granted at or before the edge that ends a ring's ABORT transfer is
+    dispatched and runs to completion, and one granted later completes as aborted without
+    dispatch. The grant is swept across the edge by letting the previous invalidation go."""
+    await start(dut, seed=35)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+    commands = bench.commands
+    grant = dut.u_queue_mgr.grant
+    outcomes = set()
+
+    for step in range(10):
+        commands.inval_accept = False
+        first, second = 0xC00 + 2 * step, 0xC01 + 2 * step
+        await bench.post(1, [dict(opcode=OP_INVAL_SEQ, tag=first, seq_id=first), dict(opcode=OP_INVAL_SEQ, tag=second, seq_id=second)])
+        await wait_for(dut, lambda: any(inval["seq"] == first for inval in commands.invals) or int(dut.inval_req_valid.value), 500, "the first invalidation")
+        await idle_cycles(dut, 40)
+
+        # Abort, and let the first invalidation go a chosen number of cycles after the transfer starts
+        ends, grants = [], []
+        abort = None
+        for cycle in range(16):
+            await FallingEdge(dut.clk)
+            if cycle == 1:
+                abort = cocotb.start_soon(apb.write(ring_reg(1, "CTRL"), 0x4))
+            if cycle == 1 + step // 2:
+                commands.inval_accept = True
+            await ReadOnly()
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value):
+                ends.append(cycle)
+            if (int(grant.value) >> 1) & 1:
+                grants.append(cycle)
+        await FallingEdge(dut.clk)
+        await abort
+        record = await bench.wait_record(second)
+        assert (await bench.wait_record(first))["status"] == ST_SUCCESS
+        assert len(grants) == 1, f"step {step}: grants of ring 1 in cycles {grants}"
+        end = ends[0]
+        when = "before" if grants[0] < end else "at" if grants[0] == end else "after"
+        outcomes.add(when)
+        dispatched = any(inval["seq"] == second for inval in commands.invals)
+        if grants[0] <= end:
+            assert dispatched and record["status"] == ST_SUCCESS, f"step {step}: grant {when} the abort edge, {record}"
+        else:
+            assert not dispatched and record["status"] == ST_ABORTED, f"step {step}: grant {when} the abort edge, {record}"
+        await idle_cycles(dut, 20)
+        assert not (await apb.read(ring_reg(1, "STATUS"))) & 0x4, f"step {step}: ring 1 still aborting"
+        await apb.write(CRING_HEAD, len(bench.records.records) % 16)
+        dut._log.info("grant %d cycles %s the edge that ends the abort: %s", abs(grants[0] - end), when, "ran" if dispatched else "aborted")
+    assert {"at", "after"} <= outcomes, f"the sweep did not reach both sides of the edge: {outcomes}"
