@@ -321,7 +321,7 @@ Descriptor rings, q = 0..3, block at 0x100 + 0x20*q:
      - \
 
 Ring indices wrap at 2^SIZE. Descriptor i is at BASE + 64*i. The ring is empty when HEAD == TAIL; the host must keep at most 2^SIZE - 1 descriptors announced. BASE and SIZE may be changed only while the ring is empty.
-The engine reads descriptors ahead of dispatch, so that a ring whose turn comes has a checked descriptor ready. A ring holds at most DESC_AHEAD = 4 descriptors that are read or being read and not yet dispatched or completed, the one at HEAD included. It reads only announced descriptors (from HEAD up to TAIL, modulo the ring size), each exactly once, in ring order. It stops reading ahead while CTRL.ENABLE is clear, except for the descriptors that an abort must complete. BASE and SIZE are taken when a read is issued, so a change made while the ring is empty applies to the next descriptor read. HEAD and TAIL are compared and used modulo 2^SIZE, so a ring that is empty stays empty after a SIZE change, and its next descriptor is read at index HEAD mod 2^SIZE. Reading ahead never moves HEAD: HEAD moves by one when the descriptor at HEAD is dispatched, or completed without dispatch (rejected, aborted or unreadable), and every validation check of Validation, the generation check included, is made at dispatch. A descriptor whose read returns an error completes with tag 0 and bus error when it reaches HEAD, and the ring goes on with the next one.
+The engine reads descriptors ahead of dispatch, so that a ring whose turn comes has a checked descriptor ready. A ring holds at most DESC_AHEAD = 3 descriptors that are read or being read and not yet dispatched or completed, the one at HEAD included. It reads only announced descriptors (from HEAD up to TAIL, modulo the ring size), each exactly once, in ring order. It stops reading ahead while CTRL.ENABLE is clear, except for the descriptors that an abort must complete. BASE and SIZE are taken when a read is issued, so a change made while the ring is empty applies to the next descriptor read. HEAD and TAIL are compared and used modulo 2^SIZE, so a ring that is empty stays empty after a SIZE change, and its next descriptor is read at index HEAD mod 2^SIZE. Reading ahead never moves HEAD: HEAD moves by one when the descriptor at HEAD is dispatched, or completed without dispatch (rejected, aborted or unreadable), and every validation check of Validation, the generation check included, is made at dispatch. A descriptor whose read returns an error completes with tag 0 and bus error when it reaches HEAD, and the ring goes on with the next one.
 
 Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. A ring keeps its turn for WEIGHT consecutive dispatches, or until it has no dispatchable head. A descriptor completed at HEAD without dispatch (rejected, aborted or unreadable) counts as one of these dispatches. When every ring has independent attention descriptors announced (valid, with no new rows on a sequence, layer and KV head that another job has in flight), each ring's share of the dispatches stays within 5 percentage points of its weight over the sum of the weights, also with jobs of a single page.
 

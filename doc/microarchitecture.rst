@@ -206,7 +206,7 @@ This section follows one attention job from its descriptor to its record. The un
 Dispatch
 ~~~~~~~~
 
-Each ring of the queue manager reads up to four descriptors ahead of its HEAD. Three cycles after a descriptor reaches the head of the ring's read-ahead FIFO, its checks are complete (opcode, fields, slot codes, slot generation, the same-sequence hazard) and the ring offers it. The weighted round-robin picks among the rings whose head can take its resources: a free job-table entry for any descriptor, plus a free context for an attention job, an idle ``cmd`` for copy and compress, an idle ``inval`` for an invalidation. The winner takes the lowest free job-table entry, whose index becomes the job id. For an attention job the dispatch register builds ``sk_job_t`` from the descriptor and the slot fields registered with its checks, computes ``score_c`` with one FP32 multiply for FP8 slots, and raises ``dispatch.valid`` four cycles after the grant.
+Each ring of the queue manager reads up to three descriptors ahead, its HEAD included. Three cycles after a descriptor reaches the head of the ring's read-ahead FIFO, its checks are complete (opcode, fields, slot codes, slot generation, the same-sequence hazard) and the ring offers it. The weighted round-robin picks among the rings whose head can take its resources: a free job-table entry for any descriptor, plus a free context for an attention job, an idle ``cmd`` for copy and compress, an idle ``inval`` for an invalidation. The winner takes the lowest free job-table entry, whose index becomes the job id. For an attention job the dispatch register builds ``sk_job_t`` from the descriptor and the slot fields registered with its checks, computes ``score_c`` with one FP32 multiply for FP8 slots, and raises ``dispatch.valid`` four cycles after the grant.
 
 Q load
 ~~~~~~
@@ -250,9 +250,42 @@ Queue manager
 
 ``sk_queue_mgr`` contains four ``sk_queue_ring`` instances, the shared descriptor reader ``sk_queue_fetch``, the arbiter ``sk_queue_dispatch``, the job table ``sk_queue_table`` and the record writer ``sk_queue_record``.
 
-Each ring keeps a read pointer ahead of HEAD and a read-ahead FIFO of DESC_AHEAD = 4 entries, each a descriptor beat with its read-error bit. The FIFO output is the descriptor at HEAD, and a grant pops it. A 3-bit count holds the descriptors read or in flight and not yet dispatched or completed, the one at HEAD included. The ring requests a read while this count is below DESC_AHEAD and below the distance from HEAD to TAIL, and, with CTRL.ENABLE clear, only while it is also below the distance from HEAD to an abort's recorded tail. Every such limit is a distance from HEAD modulo the ring size, so it holds across the wrap and after a SIZE change on an empty ring. The read address is registered from BASE and the read pointer, so a ring skips the cycle after each issue. ``sk_queue_fetch`` owns one request register that the rings share round-robin, reads one beat per descriptor on ``desc_rd`` and returns the responses in order through a 16-entry ring-number FIFO, one entry for every read that four rings can have in flight. Response space needs no check, because a ring issues a read only with its FIFO entry counted.
+Each ring keeps a read pointer ahead of HEAD and a read-ahead FIFO of DESC_AHEAD = 3 entries, each a descriptor beat with its read-error bit. The FIFO output is the descriptor at HEAD, and a grant pops it. A 2-bit count holds the descriptors read or in flight and not yet dispatched or completed, the one at HEAD included. The ring requests a read while this count is below DESC_AHEAD and below the distance from HEAD to TAIL, and, with CTRL.ENABLE clear, only while it is also below the distance from HEAD to an abort's recorded tail. Every such limit is a distance from HEAD modulo the ring size, so it holds across the wrap and after a SIZE change on an empty ring. The read address is registered from BASE and the read pointer, so a ring skips the cycle after each issue. ``sk_queue_fetch`` owns one request register that the rings share round-robin, reads one beat per descriptor on ``desc_rd`` and returns the responses in order through a 12-entry ring-number FIFO, one entry for every read that four rings can have in flight. Response space needs no check, because a ring issues a read only with its FIFO entry counted.
 
-The checks of the descriptor at the FIFO output take two registered stages, and they restart whenever the output changes or an abort arrives. The first registers the descriptor-only checks (opcode, qtok, range, new rows against qpos0, alignment, copy line counts against half a frame). The second adds the slot checks (slot codes, head dimension against ``MAX_HEAD_DIM``, ``G*qtok <= 64``, new rows inside the range, generation) and the hazard check against the job table, and registers the result as the offered head. The second stage also registers the descriptor's slot fields, and a grant takes them from there together with the checked status. A grant therefore uses the slot and generation of the cycle before it. The register bank updates a committed slot at the edge that ends the first access cycle of the COMMIT transfer, one edge before the transfer ends, so a grant at the edge that ends the transfer still uses the old slot and a grant at any later edge the new one. An abort request reaches the rings and the job table through one more register for the same reason: a grant at the edge that ends the ABORT transfer dispatches normally, and the abort applies from the next cycle. A rejected descriptor (bad descriptor, stale slot, unreadable descriptor, aborted) is dispatched as a reject that takes a job-table entry and completes at once.
+The FIFOs are flops, 4 x 3 x 513 = 6,156 bits, and with the read pointer, count and issue flag of each ring the read-ahead holds about 6,270 flops, 4,200 more than the single descriptor buffer per ring that it replaces. DESC_AHEAD was sized on the default build with all four rings backlogged and 180-cycle memory that reorders across IDs. The table gives the worst ring's distance from its weighted share over the dispatches made while every ring still had descriptors announced (224 or more).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Jobs and weights
+     - 2
+     - 3
+     - 4
+   * - BF16, D = 128, G = 8, 16 tokens, weights 3,1,1,1
+     - 0.4
+     - 0.4
+     - 0.4
+   * - the same, weights 1,2,4,8
+     - 0.2
+     - 0.2
+     - 0.2
+   * - FP8, D = 64, G = 1, 16 tokens, weights 1,2,4,8
+     - 0.2
+     - 0.2
+     - not run
+   * - FP8, D = 64, G = 1, empty range, weights 3,1,1,1 and 1,2,4,8
+     - 0.4 and 0.2
+     - 0.4 and 0.2
+     - not run
+   * - BF16, D = 128, G = 8, 1,024 tokens, weights 3,1,1,1 and 1,2,4,8
+     - not run
+     - LONG_RESULT
+     - not run
+
+With one descriptor per ring, as before, the same 16-token runs dispatch in plain round-robin. Two are enough in every run, but only just: with empty-range jobs the two contexts take a dispatch about every 99 cycles, and a refill takes about 180 cycles from the request to an offered head, so the second descriptor arrives with about 20 cycles to spare. A refill that waits behind a long Q read on the in-order control ID, or a higher read latency for the descriptor than for the Q reads, would lose the ring its turn. Three give one whole dispatch interval of margin, and four add flops without changing any figure.
+
+The checks of the descriptor at the FIFO output take two registered stages, and they restart whenever the output changes or an abort arrives. The first registers the descriptor-only checks (opcode, qtok, range, new rows against qpos0, alignment, copy line counts against half a frame). The second adds the slot checks (slot codes, head dimension against ``MAX_HEAD_DIM``, ``G*qtok <= 64``, new rows inside the range, generation) and the hazard check against the job table, and registers the result as the offered head. The second stage also registers the descriptor's slot fields (202 bits), and a grant takes them from there together with the checked status. A grant therefore uses the slot and generation of the cycle before it. The register bank updates a committed slot at the edge that ends the first access cycle of the COMMIT transfer, one edge before the transfer ends, so a grant at the edge that ends the transfer still uses the old slot and a grant at any later edge the new one. An abort request reaches the rings and the job table through one more register for the same reason: a grant at the edge that ends the ABORT transfer dispatches normally, and the abort applies from the next cycle. A rejected descriptor (bad descriptor, stale slot, unreadable descriptor, aborted) is dispatched as a reject that takes a job-table entry and completes at once.
 
 ``sk_queue_dispatch`` runs ``sk_wrr_arb`` over the rings whose head is offered and whose resources are free. It leaves one idle cycle after a grant, which lets the ring checks see the new table entry. Only one attention dispatch is in flight at a time, and a context stays reserved from its grant until the store shows it taken. Commands and invalidations leave through registered ``cmd`` and ``inval`` requests.
 

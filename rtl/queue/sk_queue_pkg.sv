@@ -7,7 +7,7 @@ package sk_queue_pkg;
   localparam int EVENT_SOURCES = 6;
 
   // Descriptors each ring reads ahead of HEAD: in flight, waiting and the checked head
-  localparam int DESC_AHEAD = 4;
+  localparam int DESC_AHEAD = 3;
 
   // Job classes after validation
   typedef enum logic [1:0] {

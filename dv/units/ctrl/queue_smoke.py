@@ -582,7 +582,7 @@ async def random_traffic(dut):
 
 
 # Read-ahead: descriptors each ring reads ahead of HEAD (DESC_AHEAD in the specification)
-DESC_AHEAD = 4
+DESC_AHEAD = 3
 RING_BYTES = 16 * 64
 
 
@@ -709,7 +709,7 @@ async def read_ahead_abort(dut):
     release_done(bench)
     record = await bench.wait_record(0x600)
     assert record["status"] == ST_ABORTED, record
-    dut._log.info("abort completed the running job, four read-ahead and two later descriptors once each")
+    dut._log.info("abort completed the running job, %d read-ahead and %d later descriptors once each", DESC_AHEAD, 6 - DESC_AHEAD)
 
     # A descriptor announced after the abort is held by PAUSE and by CTRL.ENABLE, then runs
     await bench.post(2, [attention_desc(tag=0x607, seq_id=77)])
