@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the cases 10 to 14. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Every covering test runs in ``make test``, except the Murphi models (``make model``) and the synthesis timing (``make synth-units``), which run outside it. A covering test that fails is listed in ``dv/known_issues.txt`` and in the known issues of the README.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the cases 10 to 14. A reading of the interface specification against the design after release 1.0 added the cases 15 to 22, which are gaps in the specification that a host or a testbench could not decide, and each was settled by a sentence of the specification. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Every covering test runs in ``make test``, except the Murphi models (``make model``) and the synthesis timing (``make synth-units``), which run outside it. A covering test that fails is listed in ``dv/known_issues.txt`` and in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -82,3 +82,43 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - high
      - The specification requires the attached AXI path to be reset together with the engine. To reset the engine alone, you clear CTRL.ENABLE, wait for STATUS.IDLE and then reset.
      - Top test ``test_memory.reset_in_mid_traffic`` (memory path reset with the engine) and ``test_queue_control.disable_lets_dispatched_jobs_finish``; STATUS.IDLE port tracking in the queue manager unit test ``idle_and_job_kill`` and the top test ``test_registers.status_bits``.
+   * - 15
+     - Failed attention jobs and commands were to stop before any burst whose address was not yet accepted. A burst whose AWVALID or ARVALID is already raised cannot be withdrawn under AXI4, so with AWREADY held low across the error response the rule could not be met.
+     - medium
+     - The stop rule counts from the address offered (VALID raised), and a write burst whose address was offered gets all its data beats. The next command never sees beats of the failed one.
+     - Top tests ``test_command_errors.errors_with_ready_held`` and ``copy_read_errors``, ``copy_write_errors``, ``compress_read_errors``, ``compress_write_errors``; ``test_bus_errors.output_and_lse_write_errors``.
+   * - 16
+     - An abort that arrives in the same cycle as, or just after, the last write response of a job cannot be told apart from one that arrives just before it, because the response passes through registered stages. The required status of such a job was undefined.
+     - medium
+     - A job whose last write response came at least 16 cycles before the abort keeps its own status, either status is allowed within those 16 cycles, and the abort arrives at the edge that ends its APB transfer.
+     - Top tests ``test_abort_cases.abort_swept_after_last_response``, ``abort_swept_after_last_append_response`` and ``abort_just_before_last_response``.
+   * - 17
+     - A lost record (a record write with an error response) was reported only through ERR_INFO and ERR_TAG, and the host could not tell which completion-ring slot held no valid record or on which ring the job was.
+     - medium
+     - ERR_TAG carries the ring index in bits 31 to 16, ERR_SLOT gives the completion-ring slot of the last lost record, and RECORDS_LOST counts them. ERR_INFO holds status 8 with the record's own status.
+     - Top tests ``test_record_errors.lost_records_on_ring_0`` to ``lost_records_on_ring_3``; queue manager unit test of the record writer in ``test_ctrl.py::test_record``.
+   * - 18
+     - A SIZE change on an empty ring whose HEAD is at or above the new 2^SIZE left the ring index arithmetic undefined, so the ring could read as not empty or read a descriptor outside the ring.
+     - medium
+     - HEAD and TAIL are compared and used modulo 2^SIZE, so an empty ring stays empty, and its next descriptor is read at HEAD mod 2^SIZE.
+     - Top test ``test_read_ahead.base_and_size_change_on_empty_ring``.
+   * - 19
+     - The read-ahead depth did not say whether it counted the descriptor at HEAD, and reading ahead stopped while CTRL.ENABLE was clear, so an abort on a disabled engine could not complete descriptors that were announced but not yet read.
+     - low
+     - DESC_AHEAD counts the descriptor at HEAD, and read-ahead goes on while CTRL.ENABLE is clear for the descriptors an abort must complete.
+     - Top tests ``test_read_ahead.abort_with_descriptors_read_ahead`` and ``pause_and_enable_hold_read_ahead``.
+   * - 20
+     - The weighted share promise could not hold for descriptors that wait on a same-sequence hazard or that are rejected, and it did not say whether a rejected descriptor uses up a turn.
+     - low
+     - A descriptor completed at HEAD without dispatch counts as a dispatch of its ring, and the share is promised for independent attention descriptors only.
+     - Top tests ``test_read_ahead.weight_shares_single_page`` and ``weight_shares_long_jobs``.
+   * - 21
+     - A drain that ends in the same cycle as a CTRL write clearing PAUSE left PAUSE undefined, so a descriptor announced after the drain could start.
+     - low
+     - The end of a drain sets PAUSE even when a CTRL write clears it in the same cycle.
+     - Top tests ``test_read_ahead.drain_end_against_pause_write`` and ``pause_and_drain_together``.
+   * - 22
+     - The rule that a commit in cycle t is seen by dispatches from cycle t+1 named no cycle that a host or a testbench can see, so whether a job racing a commit must be stale could not be checked.
+     - low
+     - A commit takes effect at the edge that ends its APB transfer. The Q read of a job on an idle engine follows its dispatch edge by DISPATCH_TO_Q = 9 cycles, so the dispatch edge can be placed from the ports. The Q rows of every row are read unless the job fails or is aborted first.
+     - Top tests ``test_dispatch_rules.commit_edge`` and ``query_reads_of_masked_rows``, ``test_read_ahead.generation_checked_at_dispatch``.
