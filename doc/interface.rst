@@ -325,7 +325,7 @@ The engine reads descriptors ahead of dispatch, so that a ring whose turn comes 
 
 Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. A ring keeps its turn for WEIGHT consecutive dispatches, or until it has no dispatchable head. A descriptor completed at HEAD without dispatch (rejected, aborted or unreadable) counts as one of these dispatches. When every ring has independent attention descriptors announced (valid, with no new rows on a sequence, layer and KV head that another job has in flight), each ring's share of the dispatches stays within 5 percentage points of its weight over the sum of the weights, also with jobs of a single page.
 
-Drain: the tail at the drain request is recorded; descriptors up to it are processed and completed (records written); then PAUSE is set, DRAINING clears and DRAINED[q] is raised. During a drain, nothing beyond the recorded tail is dispatched, although it may be read ahead. A CTRL write takes its PAUSE bit as written and its DRAIN request in the same cycle. The end of a drain sets PAUSE even when a CTRL write clears it in the same cycle. A drain whose ring has PAUSE set, whether PAUSE was written before the drain request, with it or after it, dispatches nothing while PAUSE is set and ends only in a cycle with PAUSE clear, once every descriptor up to its recorded tail has completed. This holds also when an abort completes every descriptor up to its tail in the meantime: the drain then ends as soon as PAUSE is cleared, sets PAUSE again and raises DRAINED[q], so a descriptor announced after the abort stays held.
+Drain: the tail at the drain request is recorded; descriptors up to it are processed and completed (records written); then PAUSE is set, DRAINING clears and DRAINED[q] is raised. During a drain, nothing beyond the recorded tail is dispatched, although it may be read ahead. A CTRL write takes its PAUSE bit as written and its DRAIN request in the same cycle, at the clock edge that ends its APB transfer, so a dispatch at that edge or later follows the written PAUSE bit. The end of a drain clears DRAINING, sets PAUSE and raises DRAINED[q] in IRQ_STATUS at one clock edge. PAUSE stays set when a CTRL write that clears it ends at that edge or at the next one. A drain whose ring has PAUSE set, whether PAUSE was written before the drain request, with it or after it, dispatches nothing while PAUSE is set and ends only in a cycle with PAUSE clear, once every descriptor up to its recorded tail has completed. This holds also when an abort completes every descriptor up to its tail in the meantime: the drain then ends as soon as PAUSE is cleared, sets PAUSE again and raises DRAINED[q], so a descriptor announced after the abort stays held.
 
 Abort: the tail at the abort request is recorded; every dispatched job of the ring is terminated and completes with status aborted once nothing of it is in flight; every descriptor from HEAD up to the recorded tail is completed with status aborted without dispatch, with the tag of the descriptor as read (ahead or after the request), and a descriptor that cannot be read completes with bus error. Each of them completes exactly once. Descriptors announced after the request are processed normally. An attention job is terminated when the abort request arrives before the last write response of its outputs, LSE and new rows, also when every write has already been issued, and its record then has status aborted. A job whose last write response came at least 16 cycles before the abort request completes with its own status, and within those 16 cycles either status can be reported. A job that has already failed keeps its own status. The abort request arrives at the clock edge that ends its APB transfer. Copy, compress and invalidate commands dispatched at that edge or earlier run to completion and complete with their own status. Descriptors are completed as aborted even while the ring is paused or CTRL.ENABLE is clear. A rejected descriptor (bad descriptor, stale slot) is completed only when it could have been dispatched, so PAUSE and CTRL.ENABLE hold it back. After reset STATUS.IDLE and every ring's STATUS.EMPTY read 1.
 
