@@ -6,15 +6,24 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.triggers import ReadOnly, RisingEdge
-from helpers_ext import head_dim_for_build, record_write
+from helpers_ext import final_check, head_dim_for_build, poll_until, record_write, service_until, start_bench
 
 from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
-from sk_tb.bench import CONTROL_READ_ID, OUTPUT_WRITE_ID, POISON, Bench, model_slot
+from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, OUTPUT_WRITE_ID, POISON, Bench, model_slot
 from sk_tb.env import TopEnv
 from sk_tb.host import (
     DESCRIPTOR_BYTES,
+    IRQ_DRAINED_SHIFT,
     LINE_BYTES,
     MAX_ROWS,
+    REG_IRQ_STATUS,
+    RING_CTRL,
+    RING_CTRL_DRAIN,
+    RING_CTRL_PAUSE,
+    RING_HEAD,
+    RING_STATUS_DRAINING,
+    RING_STATUS_EMPTY,
+    RING_STATUS_PAUSED,
     RING_TAIL,
     SLOT_COMMIT,
     SLOT_GENERATION,
@@ -38,6 +47,15 @@ WARM_SLOT = 6
 RUN_SEED = 61
 LSE_MINUS_INFINITY = 0xFF800000
 Q_DELAY = 1500
+
+# HEAD and drain cases
+HEAD_RING = 2
+APPEND_RING = 0
+DRAIN_RING = 3
+SETTLE_CYCLES = 600
+HOLD_CYCLES = 1500
+APB_CYCLES = 3
+WRITE_GAPS = (3, 4, 6)
 
 
 @dataclass(frozen=True)
@@ -104,14 +122,18 @@ async def wait_edge(env, edge):
         await RisingEdge(env.dut.clk)
 
 
-async def commit_at(env, slot, edge):
-    """Drive a COMMIT write on the APB pins, so that its transfer ends at the given edge."""
+async def write_at(env, address, value, edge, chained=False, release=True):
+    """Drive an APB write on the pins so that its transfer ends at the given edge.
+
+    With chained set, the caller is just past the edge that ended the previous write, which must be edge - 3.
+    """
     dut = env.dut
-    await wait_edge(env, edge - 3)
+    if not (chained and env.cycle == edge - 3):
+        await wait_edge(env, edge - 3)
 
     # Drive the setup phase, then the access phase
-    dut.apb_paddr.value = slot_register(slot, SLOT_COMMIT)
-    dut.apb_pwdata.value = 1
+    dut.apb_paddr.value = address
+    dut.apb_pwdata.value = value
     dut.apb_pstrb.value = 0xF
     dut.apb_pwrite.value = 1
     dut.apb_pprot.value = 0
@@ -125,14 +147,34 @@ async def commit_at(env, slot, edge):
         await RisingEdge(dut.clk)
         if ready:
             break
+    if release:
+        release_bus(dut)
 
-    # Release the bus as the APB master does
+
+def release_bus(dut):
+    """Return the APB pins to idle, as the APB master leaves them."""
     dut.apb_psel.value = 0
     dut.apb_penable.value = 0
     dut.apb_pwrite.value = 0
     dut.apb_paddr.value = 0
     dut.apb_pwdata.value = 0
     dut.apb_pstrb.value = 0
+
+
+async def writes_at(env, writes):
+    """Drive (address, value, edge) writes in edge order, back to back where the edges allow."""
+    previous = None
+    for number, (address, value, edge) in enumerate(writes):
+        last = number == len(writes) - 1
+        chained = previous is not None and edge - previous == 3
+        if previous is not None and not chained:
+            release_bus(env.dut)
+        await write_at(env, address, value, edge, chained=chained, release=last)
+        previous = edge
+
+
+async def commit_at(env, slot, edge):
+    await write_at(env, slot_register(slot, SLOT_COMMIT), 1, edge)
 
 
 def slot_pair(head_dim):
@@ -468,6 +510,270 @@ async def query_reads_of_masked_rows(dut):
     for line in problems:
         env.log.error("%s", line)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    await env.finish()
+
+
+class RingView:
+    """HEAD and STATUS of one ring read over APB, checked against the index a step must leave."""
+
+    def __init__(self, bench, queue, problems):
+        self.bench = bench
+        self.env = bench.env
+        self.queue = queue
+        self.problems = problems
+
+    async def expect(self, step, index, empty):
+        host = self.bench.host
+        head = await self.env.apb.read(ring_register(self.queue, RING_HEAD)) & 0xFFFF
+        status = await host.ring_status(self.queue)
+        print(f"HEAD: {step}: ring {self.queue} HEAD {head}, STATUS 0x{status:x} at cycle {self.env.cycle}", flush=True)
+        size = host.ring_size[self.queue]
+        if head != index % size:
+            self.problems.append(f"{step}: ring {self.queue} HEAD reads {head}, expected {index % size}")
+        if bool(status & RING_STATUS_EMPTY) != empty:
+            self.problems.append(f"{step}: ring {self.queue} STATUS 0x{status:x}, expected EMPTY {int(empty)}")
+        return head
+
+
+def q_reads(env, job):
+    start = job.descriptor.q_addr
+    return [txn for txn in env.mem.r0.transactions(start, start + LINE_BYTES, ids={CONTROL_READ_ID}) if txn.issue_cycle >= job.submitted]
+
+
+def slot_reads(env, address, since):
+    return [txn for txn in env.mem.r0.transactions(address, address + DESCRIPTOR_BYTES, ids={CONTROL_READ_ID}) if txn.issue_cycle >= since]
+
+
+@cocotb.test()
+async def head_at_each_step(dut):
+    env, bench = await start_bench(dut)
+    host = bench.host
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=8, page=16)
+    await bench.program_slot(0, config)
+    rng = np.random.default_rng(63)
+    seq = host.new_sequence(80, config)
+    host.fill_random(seq, 48, rng)
+    problems = []
+    queue = HEAD_RING
+    view = RingView(bench, queue, problems)
+    holding = {"descriptor": True, "outputs": True}
+
+    def not_started(job, step):
+        if q_reads(env, job) or job.record is not None:
+            problems.append(f"{step}: {job.label} {'completed' if job.record is not None else 'read its Q'}")
+
+    # Start a job that appends to the sequence, with its append responses held
+    env.mem.hold_writes({APPEND_WRITE_ID}, data=False, responses=True)
+    appender = await bench.submit(APPEND_RING, bench.appending(seq, 0, rng, 2, qtok=2), label="job appending to the sequence")
+    await poll_until(bench, lambda: q_reads(env, appender), what="the appender's Q read")
+
+    # Announce the subject on a paused ring with its descriptor read held
+    await host.set_ring_control(queue, RING_CTRL_PAUSE)
+    address = host.rings[queue] + DESCRIPTOR_BYTES * host.tails[queue]
+    held = env.mem.add_delay(address, DESCRIPTOR_BYTES, 0, write=False, port="r0", hold=lambda cycle: holding["descriptor"])
+    descriptor = bench.attention(seq, 0, rng, qtok=2)
+    rows = config.group * 2
+    outputs = [
+        env.mem.add_delay(descriptor.out_addr, 2 * rows * config.head_dim, 0, read=False, port="w", hold=lambda cycle: holding["outputs"]),
+        env.mem.add_delay(descriptor.lse_addr, 4 * rows, 0, read=False, port="w", hold=lambda cycle: holding["outputs"]),
+    ]
+    subject = await bench.submit(queue, descriptor, label="subject")
+    index = subject.index
+    await poll_until(bench, lambda: slot_reads(env, address, subject.submitted), what="the subject's descriptor read")
+    await env.cycles(SETTLE_CYCLES)
+    if any(txn.first_cycle is not None for txn in slot_reads(env, address, subject.submitted)):
+        problems.append("the subject's descriptor data returned while held")
+    await view.expect("announced, descriptor read held", index, False)
+
+    # Let the read return while the ring stays paused
+    holding["descriptor"] = False
+    env.mem.delays.remove(held)
+    await poll_until(bench, lambda: any(txn.done_cycle is not None for txn in slot_reads(env, address, subject.submitted)), what="the subject's descriptor data")
+    await env.cycles(SETTLE_CYCLES)
+    not_started(subject, "read ahead on a paused ring")
+    await view.expect("read ahead on a paused ring", index, False)
+
+    # Clear PAUSE, so that the subject heads the ring and waits only for the append responses
+    await host.set_ring_control(queue, 0)
+    await env.cycles(HOLD_CYCLES)
+    not_started(subject, "offered behind the appender")
+    if appender.record is not None:
+        problems.append(f"{appender.label} completed with its append responses held")
+    await view.expect("offered, held by the appender's append writes", index, False)
+
+    # Release the append responses and keep the subject's output responses held
+    env.mem.release_writes()
+    await poll_until(bench, lambda: q_reads(env, subject), what="the subject's Q read")
+    await poll_until(bench, lambda: bench.writes_of(descriptor.out_addr, 2 * rows * config.head_dim, ids={OUTPUT_WRITE_ID}), what="the subject's first output write")
+    await host.collect()
+    bench.sync()
+    if subject.record is not None:
+        problems.append(f"{subject.label} completed with its output responses held")
+    await view.expect("dispatched, output responses held", index + 1, True)
+
+    # Complete the subject
+    holding["outputs"] = False
+    for delay in outputs:
+        env.mem.delays.remove(delay)
+    await bench.wait(jobs=[subject, appender])
+    await view.expect("completed", index + 1, True)
+
+    # A rejected descriptor waits at HEAD while the ring is paused, then completes without dispatch
+    await host.set_ring_control(queue, RING_CTRL_PAUSE)
+    rejected = await bench.submit(queue, host.attention_job(seq, 0, bench.query(rng, 0, 1), 30, 20, 20), label="descriptor with start above end")
+    bench.expect_status(rejected, Status.BAD_DESCRIPTOR)
+    await env.cycles(SETTLE_CYCLES)
+    await host.collect()
+    bench.sync()
+    not_started(rejected, "rejected descriptor on a paused ring")
+    await view.expect("rejected descriptor read ahead on a paused ring", index + 1, False)
+    await host.set_ring_control(queue, 0)
+    await bench.wait(jobs=[rejected])
+    if q_reads(env, rejected):
+        problems.append(f"{rejected.label} read its Q")
+    await view.expect("rejected descriptor completed", index + 2, True)
+
+    final_check(bench, problems, "HEAD at each step")
+    await env.finish()
+
+
+class DrainRound:
+    """One pair of CTRL writes on the drain ring, placed on the pins at set edges."""
+
+    def __init__(self, env, bench, seq, rng, problems):
+        self.env = env
+        self.watch = EdgeWatch(env)
+        self.bench = bench
+        self.host = bench.host
+        self.seq = seq
+        self.rng = rng
+        self.problems = problems
+        self.queue = DRAIN_RING
+        self.bit = 1 << (IRQ_DRAINED_SHIFT + DRAIN_RING)
+
+    async def drained(self):
+        status = await self.env.apb.read(REG_IRQ_STATUS)
+        return bool((status | self.host.irq_seen) & self.bit)
+
+    async def view(self):
+        head = await self.env.apb.read(ring_register(self.queue, RING_HEAD)) & 0xFFFF
+        status = await self.host.ring_status(self.queue)
+        control = await self.env.apb.read(ring_register(self.queue, RING_CTRL))
+        return head, status, control
+
+    def job(self, name, number):
+        descriptor = self.bench.attention(self.seq, 0, self.rng, qtok=1)
+        return self.bench.place(self.queue, descriptor, label=f"{name}: job {number}")
+
+    async def run(self, name, start, jobs, writes):
+        """start is 'read ahead' (jobs read on a paused ring) or 'announced' (doorbell on the pins 3 edges before the writes)."""
+        env, bench, host, queue = self.env, self.bench, self.host, self.queue
+        ctrl = ring_register(queue, RING_CTRL)
+        problems = []
+        await host.refresh_head(queue)
+        await host.set_ring_control(queue, RING_CTRL_PAUSE if start == "read ahead" else 0)
+        await env.apb.write(REG_IRQ_STATUS, self.bit)
+        host.irq_seen &= ~self.bit
+        placed = [self.job(name, number) for number in range(jobs)]
+        first = env.cycle + 8
+        pins = []
+        if start == "read ahead":
+            if placed:
+                await host.doorbell(queue)
+                await env.cycles(SETTLE_CYCLES)
+            first = env.cycle + 8
+        else:
+            pins.append((ring_register(queue, RING_TAIL), host.tails[queue], first))
+            first += APB_CYCLES
+        for offset, value in writes:
+            pins.append((ctrl, value, first + offset))
+        since = env.cycle
+        await writes_at(env, pins)
+        paused = bool(writes[-1][1] & RING_CTRL_PAUSE)
+        ended = self.watch.write_edges(ctrl, since)
+        if ended != [edge for address, _, edge in pins if address == ctrl]:
+            problems.append(f"CTRL writes meant to end at edges {[edge - first for address, _, edge in pins if address == ctrl]} ended at {[edge - first for edge in ended]}")
+
+        # Announce one job beyond the recorded tail
+        beyond = await bench.submit(queue, self.bench.attention(self.seq, 0, self.rng, qtok=1), label=f"{name}: job beyond the drain")
+        head, status, control = await self.view()
+        taken = [job for job in placed if (job.index - head) % host.ring_size[queue] >= (host.tails[queue] - head) % host.ring_size[queue]]
+        print(f"drain: {name}: writes end at edges {[edge - first for _, _, edge in pins]} from the first CTRL write, {len(taken)} of {len(placed)} jobs dispatched, STATUS 0x{status:x}", flush=True)
+
+        if paused:
+            # Wait for the dispatched jobs, then hold a while longer with PAUSE set
+            await service_until(bench, lambda: all(job.record is not None for job in taken), what=f"{name}: the jobs dispatched before PAUSE")
+            await env.cycles(HOLD_CYCLES)
+            await host.collect()
+            bench.sync()
+            early = await self.drained()
+            later, status, control = await self.view()
+            if early and not placed and writes[0][1] == RING_CTRL_DRAIN:
+                print(f"drain: {name}: the empty drain ended before PAUSE was written", flush=True)
+            else:
+                if early:
+                    problems.append(f"DRAINED[{queue}] raised while PAUSE was set")
+                if status & (RING_STATUS_PAUSED | RING_STATUS_DRAINING) != RING_STATUS_PAUSED | RING_STATUS_DRAINING:
+                    problems.append(f"STATUS 0x{status:x} with PAUSE set and the drain pending")
+                if later != head:
+                    problems.append(f"HEAD moved from {head} to {later} while PAUSE was set")
+                for job in placed + [beyond]:
+                    if job not in taken and (q_reads(env, job) or job.record is not None):
+                        problems.append(f"{job.label} {'completed' if job.record is not None else 'read its Q'} while PAUSE was set")
+                await host.set_ring_control(queue, 0)
+
+        # The drain ends with every job up to the recorded tail completed, and sets PAUSE
+        deadline = env.cycle + 200_000
+        while not await self.drained():
+            assert env.cycle < deadline, f"{name}: DRAINED[{queue}] not raised"
+            await env.cycles(32)
+        await host.collect()
+        bench.sync()
+        for job in placed:
+            if job.record is None:
+                problems.append(f"{job.label} had no record when DRAINED[{queue}] was raised")
+        await env.cycles(SETTLE_CYCLES)
+        await host.collect()
+        bench.sync()
+        head, status, control = await self.view()
+        if status & RING_STATUS_DRAINING or not status & RING_STATUS_PAUSED or control & 0x7 != RING_CTRL_PAUSE:
+            problems.append(f"STATUS 0x{status:x} and CTRL 0x{control:x} after the drain")
+        if q_reads(env, beyond) or beyond.record is not None:
+            problems.append(f"{beyond.label} started before PAUSE was cleared after the drain")
+
+        # Resume
+        await env.apb.write(REG_IRQ_STATUS, self.bit)
+        host.irq_seen &= ~self.bit
+        await host.set_ring_control(queue, 0)
+        await bench.wait(jobs=[beyond])
+        print(f"drain: {name}: {'passed' if not problems else f'{len(problems)} problems'}", flush=True)
+        self.problems += [f"{name}: {line}" for line in problems]
+
+
+@cocotb.test()
+async def pause_and_drain_edges(dut):
+    env, bench = await start_bench(dut)
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=8, page=16)
+    await bench.program_slot(0, config)
+    rng = np.random.default_rng(64)
+    seq = bench.host.new_sequence(81, config)
+    bench.host.fill_random(seq, 32, rng)
+    problems = []
+    drain = DrainRound(env, bench, seq, rng, problems)
+    both = RING_CTRL_PAUSE | RING_CTRL_DRAIN
+
+    # One write, then each order at several gaps, on a ring with one job read ahead, one just announced, or none
+    await drain.run("PAUSE and DRAIN in one write, read ahead", "read ahead", 1, [(0, both)])
+    await drain.run("PAUSE and DRAIN in one write, just announced", "announced", 2, [(0, both)])
+    await drain.run("PAUSE and DRAIN in one write, empty ring", "read ahead", 0, [(0, both)])
+    for gap in WRITE_GAPS:
+        await drain.run(f"DRAIN then PAUSE {gap} cycles apart, read ahead", "read ahead", 1, [(0, RING_CTRL_DRAIN), (gap, RING_CTRL_PAUSE)])
+        await drain.run(f"DRAIN then PAUSE {gap} cycles apart, just announced", "announced", 2, [(0, RING_CTRL_DRAIN), (gap, RING_CTRL_PAUSE)])
+        await drain.run(f"DRAIN then PAUSE {gap} cycles apart, empty ring", "announced", 0, [(0, RING_CTRL_DRAIN), (gap, RING_CTRL_PAUSE)])
+        await drain.run(f"PAUSE then DRAIN {gap} cycles apart, just announced", "announced", 2, [(0, RING_CTRL_PAUSE), (gap, both)])
+        await drain.run(f"PAUSE then DRAIN {gap} cycles apart, empty ring", "announced", 0, [(0, RING_CTRL_PAUSE), (gap, both)])
+
+    final_check(bench, problems, "PAUSE and DRAIN at set edges")
     await env.finish()
 
 
