@@ -18,6 +18,7 @@ from sk_tb.host import (
     MAX_ROWS,
     REG_IRQ_STATUS,
     RING_CTRL,
+    RING_CTRL_ABORT,
     RING_CTRL_DRAIN,
     RING_CTRL_PAUSE,
     RING_HEAD,
@@ -350,6 +351,102 @@ async def commit_edge(dut):
     if DISPATCH_TO_Q is None:
         measured = "no single edge" if found is None else f"{reference.query - found} cycles"
         problems.append(f"DISPATCH_TO_Q is not given in the specification (TBD), and the sweep measured {measured}")
+
+    for line in problems:
+        env.log.error("%s", line)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    await env.finish()
+
+
+ABORT_WINDOW = 16
+ABORT_RING = 0
+ABORT_DOORBELL = 2000
+ABORT_OFFSETS = tuple(range(-2, ABORT_WINDOW + 2))
+ABORT_READS = ReadPortConfig(latency=100)
+
+
+async def abort_run(env, watch, offset=None, last=None):
+    """One run from reset: a single attention job, aborted by a CTRL write that ends offset edges after the edge of its last write response."""
+    await env.reset()
+    base = env.cycle
+    env.memory.pages.clear()
+    env.mem.failed_writes.clear()
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=8, page=16)
+    bench = Bench(env, name="abort", frame_shift=frame_shift_for([config]))
+    host = bench.host
+    await bench.setup()
+    await bench.program_slot(0, config)
+    rng = np.random.default_rng(65)
+    seq = host.new_sequence(90, config)
+    host.fill_random(seq, 48, rng)
+    descriptor = bench.attention(seq, 0, rng, qtok=4)
+    rows = config.group * 4
+    problems = []
+
+    # Ring the doorbell at a fixed edge after reset, and abort at a fixed edge if asked
+    if env.cycle >= base + ABORT_DOORBELL - 6:
+        raise AssertionError(f"abort run: set-up ran until cycle {env.cycle - base} after reset, past the doorbell at {ABORT_DOORBELL}")
+    await wait_edge(env, base + ABORT_DOORBELL - 4)
+    label = "no abort" if offset is None else f"abort {offset:+d} edges from the last write response"
+    job = await bench.submit(ABORT_RING, descriptor, label=label)
+    if offset is not None:
+        job.allowed = {Status.ABORTED}
+        address = ring_register(ABORT_RING, RING_CTRL)
+        await write_at(env, address, RING_CTRL_ABORT, base + last + offset)
+        ended = watch.write_edges(address, base)
+        if ended != [base + last + offset]:
+            problems.append(f"abort meant to end at edge {last + offset} ended at edges {[edge - base for edge in ended]}")
+    await bench.wait(jobs=[job])
+    await host.wait_idle()
+
+    # Take the edge of the last output or LSE response from the bus log
+    writes = env.mem.w.transactions(descriptor.out_addr, descriptor.out_addr + 2 * rows * config.head_dim, ids={OUTPUT_WRITE_ID})
+    writes += env.mem.w.transactions(descriptor.lse_addr, descriptor.lse_addr + 4 * rows, ids={OUTPUT_WRITE_ID})
+    writes = [txn for txn in writes if txn.issue_cycle >= base]
+    if not writes or any(txn.done_cycle is None for txn in writes):
+        problems.append(f"{label}: {len(writes)} output writes, some without a response")
+        response = None
+    else:
+        response = max(txn.done_cycle for txn in writes) + 1 - base
+    status = await host.ring_status(ABORT_RING)
+    if not status & RING_STATUS_EMPTY:
+        problems.append(f"{label}: ring {ABORT_RING} STATUS 0x{status:x} once the job completed")
+    try:
+        bench.check()
+    except AssertionError as error:
+        problems.append(f"{label}: model comparison: {str(error).splitlines()[0]}")
+    print(f"abort edge: {label}: {len(writes)} output writes, last response at edge {response}, {job.record.status_name.lower()}", flush=True)
+    return job.record.status, response, problems
+
+
+@cocotb.test()
+async def abort_edge_after_last_response(dut):
+    env = await TopEnv(dut, read_config=ABORT_READS, write_config=WritePortConfig()).start()
+    watch = EdgeWatch(env)
+
+    # Find the edge of the last write response without an abort
+    status, last, problems = await abort_run(env, watch)
+    if status != Status.SUCCESS or last is None:
+        raise AssertionError(f"reference run: status {status}, last response at edge {last}: {problems}")
+
+    # Abort around the response and around the end of the window
+    outcomes = []
+    for offset in ABORT_OFFSETS:
+        status, response, found = await abort_run(env, watch, offset, last)
+        problems += found
+        if response != last:
+            problems.append(f"abort {offset:+d}: last response at edge {response}, the reference run had {last}")
+        if offset < 0:
+            wanted = {Status.ABORTED}
+        elif offset < ABORT_WINDOW:
+            wanted = {Status.ABORTED, Status.SUCCESS}
+        else:
+            wanted = {Status.SUCCESS}
+        if status not in wanted:
+            names = " or ".join(Status(code).name.lower() for code in sorted(wanted))
+            problems.append(f"abort ending {offset:+d} edges from the last write response: {Status(status).name.lower()}, expected {names}")
+        outcomes.append(f"{offset:+d}:{'A' if status == Status.ABORTED else 'S' if status == Status.SUCCESS else '?'}")
+    print(f"abort edge: abort edge minus last response edge and outcome (A aborted, S success): {' '.join(outcomes)}", flush=True)
 
     for line in problems:
         env.log.error("%s", line)
