@@ -447,6 +447,63 @@ The engine reads one descriptor ahead per ring, so with short jobs a ring often 
 
 ``python3 -m pytest -q dv/tests/test_ring_control.py -n 2`` passed all 34 items (17 cases on both shipped builds) on 5bb5161 on 2026-12-21, in 742 s of wall time on an 8-core machine shared with other runs (load average 17 to 18). The default build simulated 259,000 cycles in 904 s of item time and the smallest build 379,000 cycles in 317 s, so the item times are not comparable with ``dv/durations.txt``. In every abort the engine completed a job without output writes as aborted, and a job whose writes had all returned with its own status. It completed the jobs caught with output writes in flight as aborted.
 
+Dispatch rule cases
+~~~~~~~~~~~~~~~~~~~
+
+Five rules of the interface specification decide how a control written over APB meets the work of a ring: the abort of a job whose output writes are in flight, the meaning of HEAD, PAUSE and DRAIN written together, the edge from which a commit is seen by a dispatch, and the Q reads of fully masked rows. ``dv/tests/test_dispatch_rules.py`` holds one case for each rule, and the table below also names the cases of other files that check the same rule under other stimulus.
+
+Where a rule is stated at a clock edge, the case drives the APB write on the pins so that its transfer ends at a chosen edge, and a watch on the pins confirms that edge. Edges are counted as the memory model counts cycles, so a handshake logged at cycle n completes at edge n + 1. These cases run with fixed read latency and without stalls, and each run starts from reset, so that it repeats every edge of the reference run up to the control write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule (interface specification)
+     - Case
+     - File
+     - Stimulus and check
+   * - Abort: a job is aborted when the abort request arrives before its last write response, and keeps its own status when that response came at least 16 cycles earlier (Registers, descriptor rings)
+     - ``abort_edge_after_last_response``
+     - ``test_dispatch_rules.py``
+     - A run without an abort gives the edge of the job's last output or LSE response. Runs from reset then end an abort write at every edge from 2 before to 17 after that edge. Before the response the job must be aborted, from 16 edges after it the job must succeed, and in between either status is accepted. The last response must fall on the same edge in every run.
+   * - \
+     - ``abort_with_every_output_issued``, ``abort_just_before_last_response``, ``abort_swept_after_last_response``, ``abort_swept_after_last_append_response``
+     - ``test_abort_cases.py``
+     - The same rule with random write timing, for output, LSE and append writes.
+   * - HEAD: the oldest descriptor not yet dispatched or completed. Reading ahead never moves it, and it moves by one at dispatch or at a completion without dispatch (Registers, descriptor rings)
+     - ``head_at_each_step``
+     - ``test_dispatch_rules.py``
+     - HEAD and STATUS.EMPTY are read while one job's descriptor read is held, while the descriptor is read ahead on a paused ring, while the job heads the running ring but is held by an append of its sequence whose B responses are held, after its Q read with its output responses held, and after its record. HEAD must stay at the job's index until the Q read and be one past it from then on. A descriptor with start above end must hold HEAD while its ring is paused and move it when it completes.
+   * - \
+     - ``pause_and_enable_hold_read_ahead``, ``abort_with_descriptors_read_ahead``, ``drain_with_descriptors_read_ahead``
+     - ``test_read_ahead.py``
+     - HEAD with several descriptors read ahead on paused, disabled, aborted and drained rings.
+   * - PAUSE and DRAIN: a CTRL write takes PAUSE as written and DRAIN in the same cycle, and a drain on a paused ring dispatches nothing and ends only in a cycle with PAUSE clear (Registers, descriptor rings)
+     - ``pause_and_drain_edges``
+     - ``test_dispatch_rules.py``
+     - CTRL writes end at set edges: PAUSE and DRAIN in one write, and DRAIN then PAUSE and PAUSE then DRAIN (PAUSE kept set) 3, 4 and 6 edges apart. The ring holds one descriptor read ahead, two descriptors announced by a TAIL write three edges before, or none. While PAUSE is set, STATUS must show PAUSED and DRAINING, DRAINED must stay clear and HEAD must not move, also after every job dispatched before PAUSE has completed. After PAUSE is cleared, the drain must end with every job up to the recorded tail completed and PAUSE set again, and a job announced after the request must not start until PAUSE is cleared once more.
+   * - \
+     - ``pause_and_drain_together``, ``drain_end_against_pause_write``
+     - ``test_read_ahead.py``
+     - The same orders with register writes back to back, and a write that clears PAUSE swept over 14 edges around the end of a drain. PAUSE must read 1 when the write ends at or before the edge that raises DRAINED.
+   * - Commit edge: a commit takes effect at the edge that ends its APB transfer, and a dispatch at that edge or earlier uses the old generation. DISPATCH_TO_Q = 9 (Registers, configuration slots)
+     - ``commit_edge``
+     - ``test_dispatch_rules.py``
+     - A run without a commit gives the edge that first samples the job's Q read. Runs from reset then end a COMMIT at every edge within 4 of the dispatch edge (that edge minus 9), with a new configuration that differs in group, page, masks and scale. A commit before the dispatch edge must give stale slot, and a commit at or after it must leave the job on the old configuration, checked against the model. A second setup with another latency and ring checks the two edges around its own dispatch edge.
+   * - \
+     - ``commit_cycle_sweep``
+     - ``test_config_race.py``
+     - Commits swept around the descriptor beat, with jobs naming the current and the next generation.
+   * - \
+     - ``generation_checked_at_dispatch``
+     - ``test_read_ahead.py``
+     - A commit between the read-ahead and the dispatch of two descriptors decides their generation check.
+   * - Q reads: every row 0 to R - 1 of a job that passes validation is read, fully masked rows and empty ranges included, and nothing else of the Q area (Query, output, LSE and new rows)
+     - ``query_reads_of_masked_rows``
+     - ``test_dispatch_rules.py``
+     - Six jobs pass validation: causal and windowed jobs with some or all query tokens fully masked, an empty range of 64 rows, and 64 rows without a masked row. Masked rows and the area past row R - 1 hold NaN and infinity patterns. Every line of rows 0 to R - 1 must be read, no other line of the area, and masked rows must hold +0 outputs and an LSE of 0xFF800000. Jobs rejected for start above end or a stale generation must read nothing, and an empty-range job whose Q load waits behind a held ARREADY must still read every row.
+
+The specification gives the edge at which an abort or a commit takes effect, but not the edge of a PAUSE or DRAIN write, nor how soon a drain of an empty ring ends. ``pause_and_drain_edges`` therefore accepts an empty ring whose drain ended before the PAUSE write that followed the DRAIN write, and ``drain_end_against_pause_write`` accepts either PAUSE value when the write ends one edge after DRAINED is raised.
+
 Fences under load
 ~~~~~~~~~~~~~~~~~
 
