@@ -38,8 +38,7 @@ from sk_tb.host import (
 )
 from sk_tb.runner import run_cocotb, sim_cases
 
-# Cycles from a dispatch edge to the first edge that samples ARVALID high for the job's Q read on port 0,
-# counted as the queue design counts it. The specification still gives it as TBD.
+# Edges from a dispatch edge to the first edge that samples ARVALID high for the job's Q read on port 0
 DISPATCH_TO_Q = 9
 
 SPAN = 4
@@ -274,7 +273,7 @@ async def dispatch_run(env, watch, setup, commit=None):
 
 
 def run_problems(run, reference, dispatch):
-    """Problems of one run against the reference run and the dispatch edge, if known."""
+    """Problems of one run against the reference run and the dispatch edge."""
     problems = [f"{run.setup.name}, commit at edge {run.commit}: {line}" for line in run.problems]
     where = f"{run.setup.name}, commit at edge {run.commit}"
     if run.doorbell != reference.doorbell or run.descriptor != reference.descriptor:
@@ -283,7 +282,7 @@ def run_problems(run, reference, dispatch):
         problems.append(f"{where}: status {run.status}, expected success or stale slot")
     if run.outcome == "S" and run.query != reference.query:
         problems.append(f"{where}: Q ARVALID first sampled at edge {run.query}, at {reference.query} without a commit")
-    if dispatch is not None and run.commit is not None:
+    if run.commit is not None:
         expected = "T" if run.commit < dispatch else "S"
         if run.outcome != expected:
             rule = "before" if expected == "T" else "at or after"
@@ -314,13 +313,10 @@ async def commit_edge(dut):
     problems += reference.problems
     if reference.status != Status.SUCCESS or reference.query is None or reference.descriptor is None:
         raise AssertionError(f"reference run: status {reference.status}, Q at {reference.query}, descriptor at {reference.descriptor}: {reference.problems}")
-    dispatch = None if DISPATCH_TO_Q is None else reference.query - DISPATCH_TO_Q
+    dispatch = reference.query - DISPATCH_TO_Q
 
-    # Sweep the commit over the dispatch edge, or over every edge it can take while the number is open
-    if dispatch is not None:
-        edges = range(dispatch - SPAN, dispatch + SPAN + 1)
-    else:
-        edges = range(reference.descriptor - SPAN, reference.query + SPAN + 1)
+    # Sweep the commit over the dispatch edge
+    edges = range(dispatch - SPAN, dispatch + SPAN + 1)
     print(f"commit edge: Q ARVALID first sampled at edge {reference.query} after reset, sweeping the commit over edges {edges.start} to {edges.stop - 1}", flush=True)
     runs = []
     for edge in edges:
@@ -336,21 +332,16 @@ async def commit_edge(dut):
         print(f"commit edge: the dispatch edge is {found}, {reference.query - found} cycles before the edge that first samples the Q read", flush=True)
 
     # Check the number on a second dispatch under another latency, ring and history
-    number = DISPATCH_TO_Q if DISPATCH_TO_Q is not None else (None if found is None else reference.query - found)
-    if number is not None:
-        second = await dispatch_run(env, watch, SECOND)
-        problems += [f"{SECOND.name}, no commit: {line}" for line in second.problems]
-        if second.status != Status.SUCCESS or second.query is None:
-            problems.append(f"{SECOND.name}, no commit: status {second.status}, Q at {second.query}")
-        else:
-            edge = second.query - number
-            for commit in (edge - 1, edge):
-                run = await dispatch_run(env, watch, SECOND, commit)
-                problems += run_problems(run, second, edge)
-            print(f"commit edge: {SECOND.name} had its Q ARVALID first sampled at edge {second.query}, bracketed at edges {edge - 1} and {edge}", flush=True)
-    if DISPATCH_TO_Q is None:
-        measured = "no single edge" if found is None else f"{reference.query - found} cycles"
-        problems.append(f"DISPATCH_TO_Q is not given in the specification (TBD), and the sweep measured {measured}")
+    second = await dispatch_run(env, watch, SECOND)
+    problems += [f"{SECOND.name}, no commit: {line}" for line in second.problems]
+    if second.status != Status.SUCCESS or second.query is None:
+        problems.append(f"{SECOND.name}, no commit: status {second.status}, Q at {second.query}")
+    else:
+        edge = second.query - DISPATCH_TO_Q
+        for commit in (edge - 1, edge):
+            run = await dispatch_run(env, watch, SECOND, commit)
+            problems += run_problems(run, second, edge)
+        print(f"commit edge: {SECOND.name} had its Q ARVALID first sampled at edge {second.query}, bracketed at edges {edge - 1} and {edge}", flush=True)
 
     for line in problems:
         env.log.error("%s", line)
