@@ -504,6 +504,36 @@ Where a rule is stated at a clock edge, the case drives the APB write on the pin
 
 The specification gives the edge at which an abort or a commit takes effect, but not the edge of a PAUSE or DRAIN write, nor how soon a drain of an empty ring ends. ``pause_and_drain_edges`` therefore accepts an empty ring whose drain ended before the PAUSE write that followed the DRAIN write, and ``drain_end_against_pause_write`` accepts either PAUSE value when the write ends one edge after DRAINED is raised.
 
+``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_dispatch_rules.py -k default- -n 2`` and the same command with ``-k small-`` passed all ten items (the five cases on both shipped builds) on the RTL of 1c63c52 on 2026-12-21. The machine had 8 cores and was shared with other simulations and a synthesis (load average 10 to 16), so the times below, taken from the cocotb report without the build, vary with the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Default build
+     - Smallest build
+     - Outcome on both builds
+   * - ``commit_edge``
+     - 30 s
+     - 21 s
+     - stale slot for a commit up to 10 edges before the Q edge, the old configuration from 9 edges before it on, so the dispatch edge is exactly 9 edges before the Q edge
+   * - ``abort_edge_after_last_response``
+     - 54 s
+     - 61 s
+     - aborted up to 2 edges after the last write response, success from 3 edges after it on
+   * - ``pause_and_drain_edges``
+     - 38 s
+     - 37 s
+     - every round as required. The empty ring drained before a PAUSE write 3, 4 or 6 edges later ended its drain before PAUSE arrived, and the job read ahead was dispatched before the PAUSE write in every DRAIN then PAUSE round.
+   * - ``query_reads_of_masked_rows``
+     - 11 s
+     - 8 s
+     - every Q line of rows 0 to R - 1 read, none outside, none for the rejected jobs
+   * - ``head_at_each_step``
+     - 3 s
+     - 3 s
+     - HEAD as required at every step
+
 Fences under load
 ~~~~~~~~~~~~~~~~~
 
