@@ -1,4 +1,4 @@
-"""Dispatch edge and Q-row reads"""
+"""Dispatch rules seen at the ports"""
 
 from dataclasses import dataclass, field
 
