@@ -16,12 +16,14 @@ from sk_tb.host import (
     IRQ_DRAINED_SHIFT,
     LINE_BYTES,
     MAX_ROWS,
+    REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
     RING_CTRL,
     RING_CTRL_ABORT,
     RING_CTRL_DRAIN,
     RING_CTRL_PAUSE,
     RING_HEAD,
+    RING_STATUS,
     RING_STATUS_DRAINING,
     RING_STATUS_EMPTY,
     RING_STATUS_PAUSED,
@@ -99,16 +101,24 @@ class EdgeWatch:
     def __init__(self, env):
         self.env = env
         self.ends = []
+        self.irq_rises = []
         self.task = cocotb.start_soon(self.run())
 
     async def run(self):
         dut = self.env.dut
+        irq = 0
         while True:
             await RisingEdge(dut.clk)
             cycle = self.env.cycle
             await ReadOnly()
             if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value):
                 self.ends.append((cycle + 1, int(dut.apb_pwrite.value), int(dut.apb_paddr.value)))
+
+            # irq high in cycle n was raised by edge n
+            level = int(dut.irq.value) if dut.irq.value.is_resolvable else 0
+            if level and not irq:
+                self.irq_rises.append(cycle)
+            irq = level
 
     def write_edges(self, address, since):
         return [edge for edge, write, addr in self.ends if write and addr == address and edge > since]
@@ -122,33 +132,42 @@ async def wait_edge(env, edge):
         await RisingEdge(env.dut.clk)
 
 
-async def write_at(env, address, value, edge, chained=False, release=True):
-    """Drive an APB write on the pins so that its transfer ends at the given edge.
+async def transfer_at(env, address, edge, value=None, chained=False, release=True):
+    """Drive an APB transfer on the pins so that it ends at the given edge, a write when value is given, and return PRDATA of a read.
 
-    With chained set, the caller is just past the edge that ended the previous write, which must be edge - 3.
+    With chained set, the caller is just past the edge that ended the previous transfer, which must be edge - 3.
     """
     dut = env.dut
+    write = value is not None
     if not (chained and env.cycle == edge - 3):
         await wait_edge(env, edge - 3)
 
     # Drive the setup phase, then the access phase
     dut.apb_paddr.value = address
-    dut.apb_pwdata.value = value
-    dut.apb_pstrb.value = 0xF
-    dut.apb_pwrite.value = 1
+    dut.apb_pwdata.value = value if write else 0
+    dut.apb_pstrb.value = 0xF if write else 0
+    dut.apb_pwrite.value = int(write)
     dut.apb_pprot.value = 0
     dut.apb_psel.value = 1
     dut.apb_penable.value = 0
     await RisingEdge(dut.clk)
     dut.apb_penable.value = 1
+    data = None
     for _ in range(16):
         await ReadOnly()
         ready = int(dut.apb_pready.value)
+        if ready and not write:
+            data = int(dut.apb_prdata.value)
         await RisingEdge(dut.clk)
         if ready:
             break
     if release:
         release_bus(dut)
+    return data
+
+
+async def write_at(env, address, value, edge, chained=False, release=True):
+    await transfer_at(env, address, edge, value, chained=chained, release=release)
 
 
 def release_bus(dut):
@@ -161,16 +180,25 @@ def release_bus(dut):
     dut.apb_pstrb.value = 0
 
 
-async def writes_at(env, writes):
-    """Drive (address, value, edge) writes in edge order, back to back where the edges allow."""
+async def transfers_at(env, transfers):
+    """Drive (address, value, edge) transfers in edge order, back to back where the edges allow, and return the read data.
+
+    A value of None makes the transfer a read.
+    """
     previous = None
-    for number, (address, value, edge) in enumerate(writes):
-        last = number == len(writes) - 1
+    data = []
+    for number, (address, value, edge) in enumerate(transfers):
+        last = number == len(transfers) - 1
         chained = previous is not None and edge - previous == 3
         if previous is not None and not chained:
             release_bus(env.dut)
-        await write_at(env, address, value, edge, chained=chained, release=last)
+        data.append(await transfer_at(env, address, edge, value, chained=chained, release=last))
         previous = edge
+    return data
+
+
+async def writes_at(env, writes):
+    await transfers_at(env, writes)
 
 
 async def commit_at(env, slot, edge):
@@ -188,9 +216,8 @@ def control_reads(env, start, end, since):
     return [txn for txn in env.mem.r0.transactions(start, end, ids={CONTROL_READ_ID}) if txn.issue_cycle >= since]
 
 
-async def dispatch_run(env, watch, setup, commit=None):
-    """One run from reset: a job that caches the block-table lines, then a job naming the old generation, with a COMMIT ending at edge commit after reset if given."""
-    run = Run(setup, commit)
+async def warm_engine(env, setup):
+    """Reset, then cache the block-table lines with a job of another slot and ring, and wait until the engine is idle again."""
     env.mem.configure_reads(latency=setup.latency)
     await env.reset()
     base = env.cycle
@@ -203,13 +230,22 @@ async def dispatch_run(env, watch, setup, commit=None):
     await bench.setup()
     rng = np.random.default_rng(RUN_SEED)
 
-    # Cache the block-table lines with a job of another slot and ring, and wait until the engine is idle again
+    # Cache the lines
     await bench.program_slot(WARM_SLOT, old)
     seq = host.new_sequence(7, old)
     host.fill_random(seq, setup.tokens, rng)
     warm = await bench.submit(setup.warm_queue, bench.attention(seq, WARM_SLOT, rng, qtok=1), label="job that caches the block-table lines")
     await bench.wait(jobs=[warm])
     await host.wait_idle()
+    return base, bench, seq, rng
+
+
+async def dispatch_run(env, watch, setup, commit=None):
+    """One run from reset: a job that caches the block-table lines, then a job naming the old generation, with a COMMIT ending at edge commit after reset if given."""
+    run = Run(setup, commit)
+    base, bench, seq, rng = await warm_engine(env, setup)
+    host = bench.host
+    old, new = slot_pair(head_dim_for_build(128))
 
     # Commit the old configuration and leave the new one in the shadow
     await bench.program_slot(COMMIT_SLOT, old)
@@ -342,6 +378,106 @@ async def commit_edge(dut):
             run = await dispatch_run(env, watch, SECOND, commit)
             problems += run_problems(run, second, edge)
         print(f"commit edge: {SECOND.name} had its Q ARVALID first sampled at edge {second.query}, bracketed at edges {edge - 1} and {edge}", flush=True)
+
+    for line in problems:
+        env.log.error("%s", line)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    await env.finish()
+
+
+PAUSE_SPAN = 2
+RELEASE_EDGES = 400
+
+
+@dataclass
+class PauseRun:
+    label: str
+    doorbell: int = 0
+    query: int | None = None
+    problems: list = field(default_factory=list)
+
+
+async def pause_run(env, watch, setup, label, paused=False, writes=()):
+    """One run from reset: the warm-up job, then one job announced at a fixed edge, with (value, edge) CTRL writes of its ring ending at edges after reset."""
+    run = PauseRun(label)
+    base, bench, seq, rng = await warm_engine(env, setup)
+    host = bench.host
+    config = host.slots[WARM_SLOT]
+    descriptor = bench.attention(seq, WARM_SLOT, rng, qtok=setup.qtok, start=0, end=setup.tokens)
+    rows = config.group * setup.qtok
+    ctrl = ring_register(setup.queue, RING_CTRL)
+    if paused:
+        await host.set_ring_control(setup.queue, RING_CTRL_PAUSE)
+
+    # Ring the doorbell at a fixed edge after reset, then drive the CTRL writes on the pins
+    if env.cycle >= base + setup.doorbell - 6:
+        raise AssertionError(f"{label}: set-up ran until cycle {env.cycle - base} after reset, past the doorbell at {setup.doorbell}")
+    await wait_edge(env, base + setup.doorbell - 4)
+    job = await bench.submit(setup.queue, descriptor, label=label)
+    run.doorbell = watch.write_edges(ring_register(setup.queue, RING_TAIL), base)[-1] - base
+    since = env.cycle
+    await writes_at(env, [(ctrl, value, base + edge) for value, edge in writes])
+    ended = [edge - base for edge in watch.write_edges(ctrl, since)]
+    if ended != [edge for _, edge in writes]:
+        run.problems.append(f"CTRL writes meant to end at edges {[edge for _, edge in writes]} ended at {ended}")
+    await bench.wait(jobs=[job])
+    await host.wait_idle()
+
+    # Take the Q read from the bus log and compare with the model
+    queries = control_reads(env, descriptor.q_addr, descriptor.q_addr + 2 * rows * config.head_dim, base)
+    if queries:
+        run.query = queries[0].valid_cycle + 1 - base
+    if job.record.status != Status.SUCCESS:
+        run.problems.append(f"status {job.record.status_name.lower()}")
+    try:
+        bench.check()
+    except AssertionError as error:
+        run.problems.append(f"model comparison: {str(error).splitlines()[0]}")
+    print(f"pause edge: {label}: doorbell at edge {run.doorbell}, Q ARVALID first sampled at {run.query}", flush=True)
+    return run
+
+
+def pause_problems(run, reference, expected):
+    problems = [f"{run.label}: {line}" for line in run.problems]
+    if run.doorbell != reference.doorbell:
+        problems.append(f"{run.label}: doorbell at edge {run.doorbell}, the reference run had {reference.doorbell}")
+    if run.query != expected:
+        problems.append(f"{run.label}: Q ARVALID first sampled at edge {run.query}, expected {expected} (dispatch at {expected - DISPATCH_TO_Q})")
+    return problems
+
+
+@cocotb.test()
+async def pause_write_edge(dut):
+    env = await TopEnv(dut, read_config=ReadPortConfig(latency=FIRST.latency), write_config=WritePortConfig()).start()
+    watch = EdgeWatch(env)
+
+    # Find the dispatch edge without a CTRL write
+    reference = await pause_run(env, watch, FIRST, "no CTRL write")
+    problems = pause_problems(reference, reference, reference.query)
+    if reference.query is None:
+        raise AssertionError(f"reference run without a Q read: {reference.problems}")
+    dispatch = reference.query - DISPATCH_TO_Q
+    print(f"pause edge: Q ARVALID first sampled at edge {reference.query} after reset, so the dispatch edge is {dispatch}", flush=True)
+
+    # Set PAUSE at edges around the dispatch edge and clear it well after
+    pattern = []
+    for edge in range(dispatch - PAUSE_SPAN, dispatch + PAUSE_SPAN + 1):
+        release = edge + RELEASE_EDGES
+        run = await pause_run(env, watch, FIRST, f"PAUSE set at edge {edge}, cleared at {release}", writes=[(RING_CTRL_PAUSE, edge), (0, release)])
+        expected = release + DISPATCH_TO_Q if edge <= dispatch else reference.query
+        problems += pause_problems(run, reference, expected)
+        held = run.query is not None and run.query > release
+        pattern.append(f"{edge - dispatch:+d}:{'held' if held else 'ran'}")
+    print(f"pause edge: PAUSE write edge minus dispatch edge and the job (ran, or held until PAUSE was cleared): {' '.join(pattern)}", flush=True)
+
+    # Clear PAUSE, set before the doorbell, at edges around the dispatch edge
+    pattern = []
+    for edge in range(dispatch - PAUSE_SPAN, dispatch + PAUSE_SPAN + 2):
+        run = await pause_run(env, watch, FIRST, f"PAUSE cleared at edge {edge}", paused=True, writes=[(0, edge)])
+        problems += pause_problems(run, reference, max(edge, dispatch) + DISPATCH_TO_Q)
+        if run.query is not None:
+            pattern.append(f"{edge - dispatch:+d}:{run.query - DISPATCH_TO_Q - dispatch:+d}")
+    print(f"pause edge: clearing write edge minus dispatch edge and the dispatch edge found, also minus the reference: {' '.join(pattern)}", flush=True)
 
     for line in problems:
         env.log.error("%s", line)
@@ -862,6 +998,175 @@ async def pause_and_drain_edges(dut):
         await drain.run(f"PAUSE then DRAIN {gap} cycles apart, empty ring", "announced", 0, [(0, RING_CTRL_PAUSE), (gap, both)])
 
     final_check(bench, problems, "PAUSE and DRAIN at set edges")
+    await env.finish()
+
+
+DRAIN_DOORBELL = 900
+DRAIN_READS = ReadPortConfig(latency=120)
+CLEAR_OFFSETS = range(-2, 5)
+REGISTER_CYCLE = 3
+
+# A read that ends at edge R returns the registers of one of its two access-phase cycles, that is the state
+# left by edge R - 2 or by edge R - 1. The specification does not say which, so the case takes that lag
+# from IRQ_STATUS against the irq pin, which rises at the edge that raises DRAINED, and requires the same
+# lag of RING_CTRL and RING_STATUS.
+READ_WINDOW = range(-4, 6)
+READ_LAGS = (1, 2)
+
+
+@dataclass
+class DrainRun:
+    label: str
+    end: int | None = None
+    data: list = field(default_factory=list)
+    status: int = 0
+    control: int = 0
+    problems: list = field(default_factory=list)
+
+
+def drain_bits():
+    """Bits that change at the end of a drain, each with its register and its value before the end."""
+    status = ring_register(DRAIN_RING, RING_STATUS)
+    control = ring_register(DRAIN_RING, RING_CTRL)
+    return (
+        ("RING_STATUS.DRAINING", status, RING_STATUS_DRAINING, 1),
+        ("RING_STATUS.PAUSED", status, RING_STATUS_PAUSED, 0),
+        ("RING_CTRL.DRAIN", control, RING_CTRL_DRAIN, 1),
+        ("RING_CTRL.PAUSE", control, RING_CTRL_PAUSE, 0),
+        ("IRQ_STATUS.DRAINED", REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + DRAIN_RING), 0),
+    )
+
+
+async def drain_run(env, watch, label, transfers=()):
+    """One run from reset: a job announced and drained at fixed edges, with (address, value, edge) APB transfers ending at edges after reset."""
+    run = DrainRun(label)
+    await env.reset()
+    base = env.cycle
+    env.memory.pages.clear()
+    env.mem.failed_writes.clear()
+    config = SlotConfig(head_dim=head_dim_for_build(128), group=8, page=16)
+    bench = Bench(env, name="drain end", frame_shift=frame_shift_for([config]))
+    host = bench.host
+    await bench.setup()
+    await bench.program_slot(0, config)
+    rng = np.random.default_rng(66)
+    seq = host.new_sequence(92, config)
+    host.fill_random(seq, 48, rng)
+    job = bench.place(DRAIN_RING, bench.attention(seq, 0, rng, qtok=2), label=label)
+
+    # Raise irq for DRAINED of the ring alone
+    await env.apb.write(REG_IRQ_ENABLE, 1 << (IRQ_DRAINED_SHIFT + DRAIN_RING))
+
+    # Announce the job and request the drain at fixed edges after reset
+    if env.cycle >= base + DRAIN_DOORBELL - 6:
+        raise AssertionError(f"{label}: set-up ran until cycle {env.cycle - base} after reset, past the doorbell at {DRAIN_DOORBELL}")
+    ctrl = ring_register(DRAIN_RING, RING_CTRL)
+    since = env.cycle
+    request = [(ring_register(DRAIN_RING, RING_TAIL), host.tails[DRAIN_RING], DRAIN_DOORBELL), (ctrl, RING_CTRL_DRAIN, DRAIN_DOORBELL + 3)]
+    await transfers_at(env, [(address, value, base + edge) for address, value, edge in request])
+    run.data = await transfers_at(env, [(address, value, base + edge) for address, value, edge in transfers])
+    wanted = [edge for address, value, edge in request + list(transfers) if address == ctrl and value is not None]
+    ended = [edge - base for edge in watch.write_edges(ctrl, since)]
+    if ended != wanted:
+        run.problems.append(f"CTRL writes meant to end at edges {wanted} ended at {ended}")
+
+    # Wait for irq, then read the ring once it has settled
+    deadline = env.cycle + 100_000
+    while not [edge for edge in watch.irq_rises if edge > since]:
+        if env.cycle > deadline:
+            raise AssertionError(f"{label}: irq not raised for DRAINED[{DRAIN_RING}] ({env.describe()})")
+        await env.cycles(16)
+    run.end = [edge for edge in watch.irq_rises if edge > since][0] - base
+    await env.cycles(SETTLE_CYCLES)
+    run.status = await host.ring_status(DRAIN_RING)
+    run.control = await env.apb.read(ctrl)
+    await bench.collect()
+    if job.record is None:
+        run.problems.append("no record after the drain")
+    try:
+        bench.check()
+    except AssertionError as error:
+        run.problems.append(f"model comparison: {str(error).splitlines()[0]}")
+    print(f"drain end: {label}: irq raised at edge {run.end}, then STATUS 0x{run.status:x} and CTRL 0x{run.control:x}", flush=True)
+    return run
+
+
+def change_edge(values, before):
+    """Offset in READ_WINDOW of the one read that first shows the bit changed, or None."""
+    for index, value in enumerate(values):
+        if value != before:
+            return READ_WINDOW.start + index if all(later != before for later in values[index:]) and index > 0 else None
+    return None
+
+
+@cocotb.test()
+async def drain_end_edges(dut):
+    env = await TopEnv(dut, read_config=DRAIN_READS, write_config=WritePortConfig()).start()
+    watch = EdgeWatch(env)
+    problems = []
+
+    # Find the drain end from the irq pin
+    reference = await drain_run(env, watch, "reference drain")
+    problems += [f"{reference.label}: {line}" for line in reference.problems]
+    end = reference.end
+    print(f"drain end: irq rises at edge {end} after reset", flush=True)
+
+    def same_end(run):
+        found = [f"{run.label}: {line}" for line in run.problems]
+        if run.end != end:
+            found.append(f"{run.label}: irq raised at edge {run.end}, the reference run had {end}")
+        return found
+
+    # Poll the three registers back to back, one edge later in each run, so that each is read at every end edge
+    bits = drain_bits()
+    registers = list(dict.fromkeys(address for _, address, _, _ in bits))
+    period = REGISTER_CYCLE * len(registers)
+    first = end + READ_WINDOW.start - 2 * period
+    seen = {}
+    for phase in range(period):
+        edges = range(first + phase, end + READ_WINDOW.stop + period, REGISTER_CYCLE)
+        reads = [(registers[number % len(registers)], None, edge) for number, edge in enumerate(edges)]
+        run = await drain_run(env, watch, f"reads ending from edge {edges.start}", reads)
+        problems += same_end(run)
+        for (address, _, edge), value in zip(reads, run.data):
+            seen[(address, edge - end)] = value
+
+    # Each bit must change once, and all at the same read
+    changes = {}
+    for name, address, mask, before in bits:
+        values = [int(bool(seen[(address, offset)] & mask)) if (address, offset) in seen else None for offset in READ_WINDOW]
+        if None in values:
+            problems.append(f"{name} not read at every end edge from {READ_WINDOW.start:+d} to {READ_WINDOW.stop - 1:+d}")
+            continue
+        changes[name] = change_edge(values, before)
+        print(f"drain end: {name} read by transfers ending at {READ_WINDOW.start:+d} to {READ_WINDOW.stop - 1:+d} from the irq edge: {''.join(map(str, values))}", flush=True)
+        if changes[name] is None:
+            problems.append(f"{name} does not change exactly once from {before} in reads ending {READ_WINDOW.start:+d} to {READ_WINDOW.stop - 1:+d} from the irq edge: {values}")
+    lag = changes.get("IRQ_STATUS.DRAINED")
+    if lag not in READ_LAGS:
+        problems.append(f"IRQ_STATUS.DRAINED first reads 1 in a read ending {lag} edges after irq rose, expected one of {READ_LAGS}")
+    for name, edge in changes.items():
+        if edge is not None and lag is not None and edge != lag:
+            problems.append(f"{name} changes in reads ending {edge:+d} from the irq edge, IRQ_STATUS.DRAINED in reads ending {lag:+d}")
+
+    # Clear PAUSE by writes ending around the drain end
+    ctrl = ring_register(DRAIN_RING, RING_CTRL)
+    pattern = []
+    for offset in CLEAR_OFFSETS:
+        run = await drain_run(env, watch, f"PAUSE cleared at {offset:+d} from the drain end", [(ctrl, 0, end + offset)])
+        problems += same_end(run)
+        paused = int(bool(run.control & RING_CTRL_PAUSE))
+        expected = int(offset <= 1)
+        pattern.append(f"{offset:+d}:{paused}")
+        if paused != expected or bool(run.status & RING_STATUS_PAUSED) != bool(expected):
+            problems.append(f"{run.label}: CTRL 0x{run.control:x} and STATUS 0x{run.status:x} after the drain, expected PAUSE {expected}")
+        if run.status & RING_STATUS_DRAINING or run.control & RING_CTRL_DRAIN:
+            problems.append(f"{run.label}: still draining, STATUS 0x{run.status:x} and CTRL 0x{run.control:x}")
+    print(f"drain end: clearing write edge minus drain end and PAUSE after the drain: {' '.join(pattern)}", flush=True)
+
+    for line in problems:
+        env.log.error("%s", line)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
     await env.finish()
 
 
