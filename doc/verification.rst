@@ -450,9 +450,11 @@ The engine reads one descriptor ahead per ring, so with short jobs a ring often 
 Dispatch rule cases
 ~~~~~~~~~~~~~~~~~~~
 
-Five rules of the interface specification decide how a control written over APB meets the work of a ring: the abort of a job whose output writes are in flight, the meaning of HEAD, PAUSE and DRAIN written together, the edge from which a commit is seen by a dispatch, and the Q reads of fully masked rows. ``dv/tests/test_dispatch_rules.py`` holds one case for each rule, and the table below also names the cases of other files that check the same rule under other stimulus.
+Seven rules of the interface specification decide how a control written over APB meets the work of a ring: the abort of a job whose output writes are in flight, the meaning of HEAD, the edge at which a CTRL write takes PAUSE and DRAIN, the edge at which a drain ends, a drain on a paused ring, the edge from which a commit is seen by a dispatch, and the Q reads of fully masked rows. ``dv/tests/test_dispatch_rules.py`` holds one case for each rule, and the table below also names the cases of other files that check the same rule under other stimulus.
 
-Where a rule is stated at a clock edge, the case drives the APB write on the pins so that its transfer ends at a chosen edge, and a watch on the pins confirms that edge. Edges are counted as the memory model counts cycles, so a handshake logged at cycle n completes at edge n + 1. These cases run with fixed read latency and without stalls, and each run starts from reset, so that it repeats every edge of the reference run up to the control write.
+Where a rule is stated at a clock edge, the case drives the APB transfer on the pins so that it ends at a chosen edge, and a watch on the pins confirms that edge. Edges are counted as the memory model counts cycles, so a handshake logged at cycle n completes at edge n + 1, and ``irq`` seen high in cycle n was raised by edge n. These cases run with fixed read latency and without stalls, and each run starts from reset, so that it repeats every edge of the reference run up to the control write.
+
+A register read that ends at edge R returns the state of one of its two access-phase cycles, that is the state left by edge R - 2 or by edge R - 1. The specification does not say which. ``drain_end_edges`` therefore takes the lag from IRQ_STATUS against ``irq``, which rises at the edge that raises DRAINED, and requires the same lag of RING_CTRL and RING_STATUS. Both builds give a lag of 2, so a read reports the state left by the edge two before the one that ends it.
 
 .. list-table::
    :header-rows: 1
@@ -477,14 +479,22 @@ Where a rule is stated at a clock edge, the case drives the APB write on the pin
      - ``pause_and_enable_hold_read_ahead``, ``abort_with_descriptors_read_ahead``, ``drain_with_descriptors_read_ahead``
      - ``test_read_ahead.py``
      - HEAD with several descriptors read ahead on paused, disabled, aborted and drained rings.
-   * - PAUSE and DRAIN: a CTRL write takes PAUSE as written and DRAIN in the same cycle, and a drain on a paused ring dispatches nothing and ends only in a cycle with PAUSE clear (Registers, descriptor rings)
+   * - PAUSE and DRAIN: a CTRL write takes PAUSE as written and DRAIN at the edge that ends its APB transfer, so a dispatch at that edge or later follows the written PAUSE (Registers, descriptor rings). DISPATCH_TO_Q = 9 (Registers, configuration slots)
+     - ``pause_write_edge``
+     - ``test_dispatch_rules.py``
+     - A run without a CTRL write gives the dispatch edge, 9 edges before the edge that first samples the job's Q read on an otherwise idle engine. Runs from reset then set PAUSE by a write that ends at every edge within 2 of the dispatch edge and clear it 400 edges later. A write ending at or before the dispatch edge must hold the job until the clearing write and dispatch it at that write's edge, and a later write must leave the Q read on its reference edge. Further runs set PAUSE before the doorbell and clear it by a write ending at every edge from 2 before to 3 after the dispatch edge, and the job must be dispatched at the later of the write's edge and the dispatch edge.
+   * - End of a drain: DRAINING clears, PAUSE sets and DRAINED[q] is raised at one edge, and a CTRL write clearing PAUSE that ends at that edge or the next leaves PAUSE set (Registers, descriptor rings)
+     - ``drain_end_edges``
+     - ``test_dispatch_rules.py``
+     - One job is announced and drained at fixed edges after reset, with ``irq`` enabled for DRAINED of its ring alone, and a reference run gives the edge at which ``irq`` rises. Nine runs then read RING_STATUS, RING_CTRL and IRQ_STATUS back to back, starting one edge later in each run, so that every register is read by a transfer ending at every edge from 4 before to 5 after the ``irq`` edge. DRAINING (RING_STATUS and RING_CTRL bit 1), PAUSE (bit 0 of both) and DRAINED must each change exactly once and all in the same read, 1 or 2 edges after the ``irq`` edge. Seven more runs clear PAUSE by a write ending at every edge from 2 before to 4 after the ``irq`` edge. PAUSE must read 1 after the drain when the write ends at most one edge after the ``irq`` edge and 0 otherwise. The ``irq`` edge must be the same in every run.
+   * - Drain on a paused ring: a drain on a ring with PAUSE set dispatches nothing and ends only in a cycle with PAUSE clear (Registers, descriptor rings)
      - ``pause_and_drain_edges``
      - ``test_dispatch_rules.py``
      - CTRL writes end at set edges: PAUSE and DRAIN in one write, and DRAIN then PAUSE and PAUSE then DRAIN (PAUSE kept set) 3, 4 and 6 edges apart. The ring holds one descriptor read ahead, two descriptors announced by a TAIL write three edges before, or none. While PAUSE is set, STATUS must show PAUSED and DRAINING, DRAINED must stay clear and HEAD must not move, also after every job dispatched before PAUSE has completed. After PAUSE is cleared, the drain must end with every job up to the recorded tail completed and PAUSE set again, and a job announced after the request must not start until PAUSE is cleared once more.
    * - \
      - ``pause_and_drain_together``, ``drain_end_against_pause_write``
      - ``test_read_ahead.py``
-     - The same orders with register writes back to back, and a write that clears PAUSE swept over 14 edges around the end of a drain. PAUSE must read 1 when the write ends at or before the edge that raises DRAINED.
+     - The same orders with register writes back to back, and a write that clears PAUSE swept over 14 edges around the end of a drain. PAUSE must stay set when the write ends at the edge that raises DRAINED or the next one.
    * - Commit edge: a commit takes effect at the edge that ends its APB transfer, and a dispatch at that edge or earlier uses the old generation. DISPATCH_TO_Q = 9 (Registers, configuration slots)
      - ``commit_edge``
      - ``test_dispatch_rules.py``
@@ -502,7 +512,7 @@ Where a rule is stated at a clock edge, the case drives the APB write on the pin
      - ``test_dispatch_rules.py``
      - Six jobs pass validation: causal and windowed jobs with some or all query tokens fully masked, an empty range of 64 rows, and 64 rows without a masked row. Masked rows and the area past row R - 1 hold NaN and infinity patterns. Every line of rows 0 to R - 1 must be read, no other line of the area, and masked rows must hold +0 outputs and an LSE of 0xFF800000. Jobs rejected for start above end or a stale generation must read nothing, and an empty-range job whose Q load waits behind a held ARREADY must still read every row.
 
-The specification gives the edge at which an abort or a commit takes effect, but not the edge of a PAUSE or DRAIN write, nor how soon a drain of an empty ring ends. ``pause_and_drain_edges`` therefore accepts an empty ring whose drain ended before the PAUSE write that followed the DRAIN write, and ``drain_end_against_pause_write`` accepts either PAUSE value when the write ends one edge after DRAINED is raised.
+The specification does not say how soon a drain of an empty ring ends. ``pause_and_drain_edges`` therefore accepts an empty ring whose drain ended before the PAUSE write that followed the DRAIN write.
 
 ``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_dispatch_rules.py -k default- -n 2`` and the same command with ``-k small-`` passed all ten items (the five cases on both shipped builds) on the RTL of 1c63c52 on 2026-12-21. The machine had 8 cores and was shared with other simulations and a synthesis (load average 10 to 16), so the times below, taken from the cocotb report without the build, vary with the load.
 

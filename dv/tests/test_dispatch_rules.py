@@ -114,7 +114,7 @@ class EdgeWatch:
             if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value):
                 self.ends.append((cycle + 1, int(dut.apb_pwrite.value), int(dut.apb_paddr.value)))
 
-            # irq high in cycle n was raised by edge n
+            # Note each irq rise by the edge that raised it
             level = int(dut.irq.value) if dut.irq.value.is_resolvable else 0
             if level and not irq:
                 self.irq_rises.append(cycle)
@@ -1131,7 +1131,7 @@ async def drain_end_edges(dut):
         for (address, _, edge), value in zip(reads, run.data):
             seen[(address, edge - end)] = value
 
-    # Each bit must change once, and all at the same read
+    # Require one change of each bit, all in the same read
     changes = {}
     for name, address, mask, before in bits:
         values = [int(bool(seen[(address, offset)] & mask)) if (address, offset) in seen else None for offset in READ_WINDOW]
