@@ -243,7 +243,7 @@ Finalize and completion
 Register bank
 -------------
 
-``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly. The ring checks register them, so a grant sees a commit from the second cycle after its edge (see Queue manager). ``sk_regs_counters`` holds nine 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses, lost records) and the last and largest fence latency. ERR_INFO and ERR_TAG take the fields of every record that raises ERROR, and ERR_SLOT takes the completion-ring slot of every lost record. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle.
+``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation. A COMMIT write copies the shadow to the active copy and increments the generation on one edge, the edge that ends its first access cycle, which is one edge before the transfer ends (see Queue manager for the reason). The active copies and generations drive ``cfg`` directly. ``sk_regs_counters`` holds nine 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses, lost records) and the last and largest fence latency. ERR_INFO and ERR_TAG take the fields of every record that raises ERROR, and ERR_SLOT takes the completion-ring slot of every lost record. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle.
 
 Queue manager
 -------------
@@ -252,7 +252,7 @@ Queue manager
 
 Each ring keeps a read pointer ahead of HEAD and a read-ahead FIFO of DESC_AHEAD = 3 entries, each a descriptor beat with its read-error bit. The FIFO output is the descriptor at HEAD, and a grant pops it. A 2-bit count holds the descriptors read or in flight and not yet dispatched or completed, the one at HEAD included. The ring requests a read while this count is below DESC_AHEAD and below the distance from HEAD to TAIL, and, with CTRL.ENABLE clear, only while it is also below the distance from HEAD to an abort's recorded tail. Every such limit is a distance from HEAD modulo the ring size, so it holds across the wrap and after a SIZE change on an empty ring. The read address is registered from BASE and the read pointer, so a ring skips the cycle after each issue. ``sk_queue_fetch`` owns one request register that the rings share round-robin, reads one beat per descriptor on ``desc_rd`` and returns the responses in order through a 12-entry ring-number FIFO, one entry for every read that four rings can have in flight. Response space needs no check, because a ring issues a read only with its FIFO entry counted.
 
-The FIFOs are flops, 4 x 3 x 513 = 6,156 bits, and with the read pointer, count and issue flag of each ring the read-ahead holds about 6,270 flops, 4,200 more than the single descriptor buffer per ring that it replaces. DESC_AHEAD was sized on the default build with all four rings backlogged and 180-cycle memory that reorders across IDs. The table gives the worst ring's distance from its weighted share over the dispatches made while every ring still had descriptors announced (224 or more).
+The FIFOs are flops, 4 x 3 x 513 = 6,156 bits. With their pointers and flags (8 per ring) and the read pointer, count and issue flag of each ring (19), the read-ahead holds 6,264 flops, 4,200 more than the single descriptor buffer per ring that it replaces (516 flops with its state). DESC_AHEAD was sized on the default build with all four rings backlogged and 180-cycle memory that reorders across IDs. The table gives the worst ring's distance from its weighted share, in percentage points, over the dispatches made while every ring still had descriptors announced. The 16-token runs count 224 or more dispatches per weight set and the 1,024-token run 60.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +285,7 @@ The FIFOs are flops, 4 x 3 x 513 = 6,156 bits, and with the read pointer, count 
 
 With one descriptor per ring, as before, the same 16-token runs dispatch in plain round-robin. Two are enough in every run, but only just: with empty-range jobs the two contexts take a dispatch about every 99 cycles, and a refill takes about 180 cycles from the request to an offered head, so the second descriptor arrives with about 20 cycles to spare. A refill that waits behind a long Q read on the in-order control ID, or a higher read latency for the descriptor than for the Q reads, would lose the ring its turn. Three give one whole dispatch interval of margin, and four add flops without changing any figure.
 
-The checks of the descriptor at the FIFO output take two registered stages, and they restart whenever the output changes or an abort arrives. The first registers the descriptor-only checks (opcode, qtok, range, new rows against qpos0, alignment, copy line counts against half a frame). The second adds the slot checks (slot codes, head dimension against ``MAX_HEAD_DIM``, ``G*qtok <= 64``, new rows inside the range, generation) and the hazard check against the job table, and registers the result as the offered head. The second stage also registers the descriptor's slot fields (202 bits), and a grant takes them from there together with the checked status. A grant therefore uses the slot and generation of the cycle before it. The register bank updates a committed slot at the edge that ends the first access cycle of the COMMIT transfer, one edge before the transfer ends, so a grant at the edge that ends the transfer still uses the old slot and a grant at any later edge the new one. An abort request reaches the rings and the job table through one more register for the same reason: a grant at the edge that ends the ABORT transfer dispatches normally, and the abort applies from the next cycle. A rejected descriptor (bad descriptor, stale slot, unreadable descriptor, aborted) is dispatched as a reject that takes a job-table entry and completes at once.
+The checks of the descriptor at the FIFO output take two registered stages, and they restart whenever the output changes or an abort arrives. The first registers the descriptor-only checks (opcode, qtok, range, new rows against qpos0, alignment, copy line counts against half a frame). The second adds the slot checks (slot codes, head dimension against ``MAX_HEAD_DIM``, ``G*qtok <= 64``, new rows inside the range, generation) and the hazard check against the job table, and registers the result as the offered head. The second stage also registers the descriptor's slot fields (202 bits), and a grant takes them from there together with the checked status. The second stage is loaded in every cycle, also while an offered head waits for a context, a job-table entry or its turn, so a grant uses the slot and generation of the cycle before it however long the head has waited. The register bank updates a committed slot at the edge that ends the first access cycle of the COMMIT transfer, one edge before the transfer ends, so a grant at the edge that ends the transfer still uses the old slot and a grant at any later edge the new one. An abort request reaches the rings and the job table through one more register for the same reason: a grant at the edge that ends the ABORT transfer dispatches normally, and the abort applies from the next cycle. A rejected descriptor (bad descriptor, stale slot, unreadable descriptor, aborted) is dispatched as a reject that takes a job-table entry and completes at once.
 
 ``sk_queue_dispatch`` runs ``sk_wrr_arb`` over the rings whose head is offered and whose resources are free. It leaves one idle cycle after a grant, which lets the ring checks see the new table entry. Only one attention dispatch is in flight at a time, and a context stays reserved from its grant until the store shows it taken. Commands and invalidations leave through registered ``cmd`` and ``inval`` requests.
 

@@ -381,6 +381,8 @@ class RecordMemory:
     def __init__(self, dut, b_latency=6):
         self.dut = dut
         self.b_latency = b_latency
+        self.ready_chance = 0.6
+        self.hold = False
         self.records = []
         self.aw = []
         self.w = []
@@ -393,8 +395,8 @@ class RecordMemory:
         while True:
             await FallingEdge(dut.clk)
             cycle += 1
-            aw_ready = int(random.random() < 0.6)
-            w_ready = int(random.random() < 0.6)
+            aw_ready = int(not self.hold and random.random() < self.ready_chance)
+            w_ready = int(not self.hold and random.random() < self.ready_chance)
             dut.rec_aw_ready.value = aw_ready
             dut.rec_w_ready.value = w_ready
             if int(dut.rec_aw_valid.value) and aw_ready:

@@ -994,3 +994,159 @@ async def abort_edge_against_dispatch(dut):
         await apb.write(CRING_HEAD, len(bench.records.records) % 16)
         dut._log.info("grant %d cycles %s the edge that ends the abort: %s", abs(grants[0] - end), when, "ran" if dispatched else "aborted")
     assert {"at", "after"} <= outcomes, f"the sweep did not reach both sides of the edge: {outcomes}"
+
+
+def commit_config(number):
+    """Slot fields of the number-th commit. Consecutive commits differ in every field."""
+    odd = number % 2
+    return dict(
+        head_dim=0 if odd else 1,
+        group=4 if odd else 8,
+        page=odd,
+        fp8=odd,
+        causal=odd,
+        window=100 + number,
+        score_scale=0.125 * (number + 1),
+        k_scale=1.5 + number,
+        v_scale=0.25 * (number + 1),
+        k_inv_scale=1.0 / (1.5 + number),
+        v_inv_scale=4.0 + number,
+    )
+
+
+async def write_shadow(apb, slot, config):
+    await apb.write(slot_reg(slot, "CFG"), slot_cfg_word(config["head_dim"], config["group"], config["page"], config["fp8"], config["causal"]))
+    await apb.write(slot_reg(slot, "WINDOW"), config["window"])
+    for name in ("score_scale", "k_scale", "v_scale", "k_inv_scale", "v_inv_scale"):
+        await apb.write(slot_reg(slot, name.upper()), f32_bits(config[name]))
+
+
+def expected_job_slot(config, qtok):
+    fp8 = config["fp8"]
+    return dict(
+        head_dim=config["head_dim"],
+        group=config["group"],
+        rows=config["group"] * qtok,
+        page=config["page"],
+        fp8=fp8,
+        causal=config["causal"],
+        window=config["window"],
+        score_c=f32_product(config["score_scale"], config["k_scale"]) if fp8 else f32_bits(config["score_scale"]),
+        v_scale=f32_bits(config["v_scale"]) if fp8 else FP32_ONE,
+        k_inv_scale=f32_bits(config["k_inv_scale"]),
+        v_inv_scale=f32_bits(config["v_inv_scale"]),
+    )
+
+
+@cocotb.test()
+async def commit_edge_against_waiting_heads(dut):
+    """An offered attention head that waits for a context, a job-table entry or its turn while a
+    COMMIT of its slot lands is granted with the slot and generation of one side of the edge that
+    ends the transfer: the old ones at or before it, the new ones after it, every field from the
+    same side. A head naming the old generation fails with stale slot after the edge, and one
+    naming the new generation fails at or before it. The commit is swept across the release of
+    the resource the head waits for."""
+    await start(dut, seed=37)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+    store = bench.store
+    records = bench.records
+    records.ready_chance = 1.0
+    mgr = dut.u_queue_mgr
+    slot = 2
+    qtok = 2
+    tags = iter(range(0xD000, 0xE000))
+    commits = 0
+    await write_shadow(apb, slot, commit_config(commits))
+    await apb.write(slot_reg(slot, "COMMIT"), 1)
+    outcomes = set()
+
+    async def fill_table(count):
+        """Hold the record writes and fill the job table with rejected descriptors of ring 3."""
+        records.hold = True
+        filler = [dict(opcode=0x3F, tag=next(tags)) for _ in range(count)]
+        await bench.post(3, filler)
+        await wait_for(dut, lambda: int(mgr.in_use.value) == 0xFF, 500, "a full job table")
+        return [fields["tag"] for fields in filler]
+
+    # Sweep each reason over commit starts from before to after the release of the resource.
+    # A head naming the new generation is a stale-slot reject before the commit, which needs no
+    # context, so only the old generation can wait for a context.
+    plans = {"context": (0, range(-6, 6), (False,)), "entry": (1, range(0, 16), (False, True)), "turn": (2, range(2, 18), (False, True))}
+    for reason, (target, offsets, namings) in plans.items():
+        seen = set()
+        for offset in offsets:
+            for names_new in namings:
+                old = commit_config(commits)
+                new = commit_config(commits + 1)
+                generation = await apb.read(slot_reg(slot, "GENERATION"))
+                await write_shadow(apb, slot, new)
+
+                # Hold the head back
+                others = []
+                if reason == "context":
+                    store.free = 0
+                else:
+                    others = await fill_table(8)
+                if reason == "turn":
+                    competitor = dict(opcode=0x3F, tag=next(tags))
+                    others.append(competitor["tag"])
+                    await bench.post(1, [competitor])
+                tag = next(tags)
+                named = (generation + int(names_new)) & 0xFFFF
+                await bench.post(target, [attention_desc(tag=tag, slot=slot, qtok=qtok, seq_id=140 + tag % 64, generation=named)])
+                await wait_for(dut, lambda: (int(mgr.offer.value) >> target) & 1, 500, "the offered head")
+                await idle_cycles(dut, 4)
+
+                # Release at cycle 8 and start the commit at cycle 8 + offset
+                ends, grants, held = [], [], set()
+                commit = None
+                for cycle in range(40):
+                    await FallingEdge(dut.clk)
+                    if cycle == 8 + offset:
+                        commit = cocotb.start_soon(apb.write(slot_reg(slot, "COMMIT"), 1))
+                    if cycle == 8:
+                        if reason == "context":
+                            store.free = 0b01
+                        else:
+                            records.hold = False
+                    await ReadOnly()
+                    if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value):
+                        ends.append(cycle)
+                    granted = (int(mgr.grant.value) >> target) & 1
+                    if granted:
+                        grants.append(cycle)
+                    elif (int(mgr.offer.value) >> target) & 1 and not int(mgr.u_dispatch.bubble.value):
+                        if (int(mgr.u_dispatch.request.value) >> target) & 1:
+                            held.add("turn")
+                        elif not int(mgr.free_valid.value):
+                            held.add("entry")
+                        elif not int(mgr.u_dispatch.ctx_open.value):
+                            held.add("context")
+                await FallingEdge(dut.clk)
+                await commit
+                commits += 1
+                await release_all(bench, lambda: all(bench.record(other) is not None for other in others + [tag]))
+
+                # The side of the edge decides the slot and generation
+                label = f"{reason} offset {offset} naming the {'new' if names_new else 'old'} generation"
+                assert len(ends) == 1 and len(grants) == 1, f"{label}: commit ends {ends}, grants {grants}"
+                assert reason in held, f"{label}: head held by {held or 'nothing'}"
+                after = grants[0] > ends[0]
+                when = "before" if grants[0] < ends[0] else "at" if grants[0] == ends[0] else "after"
+                record = bench.record(tag)
+                dispatched = [job for _, job in store.jobs if job["tag"] == tag]
+                if after == names_new:
+                    assert record["status"] == ST_SUCCESS and len(dispatched) == 1, f"{label}, grant {when} the edge: {record}"
+                    wanted = expected_job_slot(new if after else old, qtok)
+                    got = {name: dispatched[0][name] for name in wanted}
+                    assert got == wanted, f"{label}, grant {when} the edge: job slot fields {got}, expected {wanted}"
+                else:
+                    assert record["status"] == ST_STALE_SLOT and not dispatched, f"{label}, grant {when} the edge: {record}"
+                seen.add(when)
+                outcomes.add((reason, when, names_new))
+                await apb.write(CRING_HEAD, len(records.records) % 16)
+                dut._log.info("%s: grant %s the edge that ends the commit, %s", label, when, "dispatched" if dispatched else "stale slot")
+        assert seen == {"before", "at", "after"}, f"{reason}: the sweep reached only {seen}"
+    dut._log.info("every wait reached every side of the commit edge with both generations: %d outcomes", len(outcomes))
