@@ -75,7 +75,10 @@ bind sk_queue_ring sk_queue_ring_chk u_ring_chk (
     .head_index   (head_index),
     .ring_head    (ring_head),
     .read_pointer (read_pointer),
-    .index_mask   (index_mask)
+    .index_mask   (index_mask),
+    .slot         (slot),
+    .slot_gen     (slot_gen),
+    .head         (head)
 );
 
 bind sk_queue_dispatch sk_queue_dispatch_chk u_dispatch_chk (

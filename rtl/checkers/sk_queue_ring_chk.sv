@@ -2,31 +2,37 @@
 
 module sk_queue_ring_chk
   import sk_pkg::*;
-  import sk_queue_pkg::DESC_AHEAD;
+  import sk_queue_pkg::*;
 #(
     localparam int AheadWidth = $clog2(DESC_AHEAD + 1)
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    enable,
-    input logic                    fetch_request,
-    input logic                    fetch_issue,
-    input logic                    load_valid,
-    input logic                    ahead_ready,
-    input logic [  AheadWidth-1:0] ahead_count,
-    input logic [  AheadWidth-1:0] ahead,
-    input logic                    head_valid,
-    input logic                    offer,
-    input logic                    grant,
-    input logic                    announced,
-    input logic                    abort_walk,
-    input logic [RING_INDEX_W-1:0] abort_tail,
-    input logic [RING_INDEX_W-1:0] tail,
-    input logic [RING_INDEX_W-1:0] read_index,
-    input logic [RING_INDEX_W-1:0] head_index,
-    input logic [RING_INDEX_W-1:0] ring_head,
-    input logic [RING_INDEX_W-1:0] read_pointer,
-    input logic [RING_INDEX_W-1:0] index_mask
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         enable,
+    input logic                                         fetch_request,
+    input logic                                         fetch_issue,
+    input logic                                         load_valid,
+    input logic                                         ahead_ready,
+    input logic           [  AheadWidth-1:0]            ahead_count,
+    input logic           [  AheadWidth-1:0]            ahead,
+    input logic                                         head_valid,
+    input logic                                         offer,
+    input logic                                         grant,
+    input logic                                         announced,
+    input logic                                         abort_walk,
+    input logic           [RING_INDEX_W-1:0]            abort_tail,
+    input logic           [RING_INDEX_W-1:0]            tail,
+    input logic           [RING_INDEX_W-1:0]            read_index,
+    input logic           [RING_INDEX_W-1:0]            head_index,
+    input logic           [RING_INDEX_W-1:0]            ring_head,
+    input logic           [RING_INDEX_W-1:0]            read_pointer,
+    input logic           [RING_INDEX_W-1:0]            index_mask,
+    input sk_slot_t       [       SLOTS-1:0]            slot,
+    input logic           [       SLOTS-1:0][GEN_W-1:0] slot_gen,
+    // Only the slot, generation and status fields of the head are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sk_queue_head_t                               head
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking @(posedge clk);
@@ -48,11 +54,17 @@ module sk_queue_ring_chk
   default disable iff (!rst_n || !reset_seen);
 
   // Reads in flight, kept here from the issues and returns
-  logic [  AheadWidth-1:0] in_flight;
-  logic [RING_INDEX_W-1:0] read_distance;
-  logic [RING_INDEX_W-1:0] announced_distance;
-  logic [RING_INDEX_W-1:0] abort_distance;
-  logic [RING_INDEX_W-1:0] head_next;
+  logic     [  AheadWidth-1:0]            in_flight;
+  logic     [RING_INDEX_W-1:0]            read_distance;
+  logic     [RING_INDEX_W-1:0]            announced_distance;
+  logic     [RING_INDEX_W-1:0]            abort_distance;
+  logic     [RING_INDEX_W-1:0]            head_next;
+  sk_slot_t [       SLOTS-1:0]            slot_before;
+  logic     [       SLOTS-1:0][GEN_W-1:0] generation_before;
+  logic     [      SLOT_W-1:0]            named_slot;
+  logic                                   stale;
+  logic                                   generation_checked;
+  logic                                   generation_differs;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,5 +123,30 @@ module sk_queue_ring_chk
   assert_head_moves_by_one :
   assert property (grant |=> ring_head == $past(head_next))
   else $error("ring head did not move by one");
+
+  // Slot fields and generation of a grant, both from the cycle before it
+  always_ff @(posedge clk) begin
+    slot_before <= slot;
+    generation_before <= slot_gen;
+  end
+
+  assign named_slot = head.desc.slot;
+  assign stale = head.status == ST_STALE_SLOT;
+  assign generation_checked = stale || head.kind == KIND_ATTENTION
+                           || (head.kind == KIND_COMMAND && head.desc.opcode == OP_COMPRESS);
+  assign generation_differs = head.desc.generation != generation_before[named_slot];
+
+  assert_grant_slot_of_cycle_before :
+  assert property (grant |-> head.slot == slot_before[named_slot])
+  else $error("grant with slot %0d fields other than those of the cycle before", named_slot);
+
+  assert_grant_generation_of_cycle_before :
+  assert property (grant && generation_checked |-> stale == generation_differs)
+  else
+    $error(
+        "grant of slot %0d with status %0d against the generation of the cycle before",
+        named_slot,
+        head.status
+    );
 
 endmodule
