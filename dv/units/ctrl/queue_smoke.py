@@ -1129,7 +1129,7 @@ async def commit_edge_against_waiting_heads(dut):
                 commits += 1
                 await release_all(bench, lambda: all(bench.record(other) is not None for other in others + [tag]))
 
-                # The side of the edge decides the slot and generation
+                # Check the slot and generation against the side of the edge
                 label = f"{reason} offset {offset} naming the {'new' if names_new else 'old'} generation"
                 assert len(ends) == 1 and len(grants) == 1, f"{label}: commit ends {ends}, grants {grants}"
                 assert reason in held, f"{label}: head held by {held or 'nothing'}"
