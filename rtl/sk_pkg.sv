@@ -311,6 +311,7 @@ package sk_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_INFO = 12'h028;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_TAG = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_SLOT = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE = 12'h100;
   localparam int RING_STRIDE = 32;
   localparam logic [4:0] RING_BASE_LO = 5'h00;

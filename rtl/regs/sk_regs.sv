@@ -38,12 +38,6 @@ module sk_regs
   localparam int IrqBits = IRQ_DRAINED_LSB + QUEUES;
   localparam logic [4:0] SizeReset = 5'd4;
   localparam logic [5:0] FrameShiftReset = 6'd13;
-  localparam logic [4:0] CringBaseLo = 5'h00;
-  localparam logic [4:0] CringBaseHi = 5'h04;
-  localparam logic [4:0] CringSize = 5'h08;
-  localparam logic [4:0] CringHead = 5'h0C;
-  localparam logic [4:0] CringTail = 5'h10;
-  localparam logic [APB_ADDR_W-1:0] ErrSlot = 12'h030;
   localparam int CtrlPause = 0;
   localparam int CtrlDrain = 1;
   localparam int CtrlAbort = 2;
@@ -313,19 +307,19 @@ module sk_regs
       cring_head <= '0;
     end else if (write_enable && cring_select) begin
       case (apb_paddr[4:0])
-        CringBaseLo: begin
+        REG_CRING_BASE_LO[4:0]: begin
           cring_base[31:6] <= (cring_base[31:6] & keep_mask[31:6]) | write_bits[31:6];
         end
-        CringBaseHi: begin
+        REG_CRING_BASE_HI[4:0]: begin
           cring_base[63:32] <= (cring_base[63:32] & keep_mask) | write_bits;
         end
-        CringSize: begin
+        REG_CRING_SIZE[4:0]: begin
           if (apb_pstrb[0]) begin
             cring_size <= apb_pwdata[4:0];
             cring_size_code <= size_code(apb_pwdata[4:0]);
           end
         end
-        CringHead: begin
+        REG_CRING_HEAD[4:0]: begin
           cring_head <= (cring_head & keep_mask[15:0]) | write_bits[15:0];
         end
         default: ;
@@ -399,7 +393,7 @@ module sk_regs
         REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable);
         REG_ERR_INFO: read_data = {8'd0, err_lost_status, 6'd0, err_queue, err_status};
         REG_ERR_TAG: read_data = {err_index, err_tag};
-        ErrSlot: read_data = APB_DATA_W'(err_slot);
+        REG_ERR_SLOT: read_data = APB_DATA_W'(err_slot);
         default: hit = 1'b0;
       endcase
     end else if (ring_select) begin
@@ -427,11 +421,11 @@ module sk_regs
     end else if (cring_select) begin
       hit = 1'b1;
       case (apb_paddr[4:0])
-        CringBaseLo: read_data = {cring_base[31:6], 6'd0};
-        CringBaseHi: read_data = cring_base[63:32];
-        CringSize: read_data = APB_DATA_W'(cring_size);
-        CringHead: read_data = APB_DATA_W'(cring_head);
-        CringTail: read_data = APB_DATA_W'(stat.cring_tail);
+        REG_CRING_BASE_LO[4:0]: read_data = {cring_base[31:6], 6'd0};
+        REG_CRING_BASE_HI[4:0]: read_data = cring_base[63:32];
+        REG_CRING_SIZE[4:0]: read_data = APB_DATA_W'(cring_size);
+        REG_CRING_HEAD[4:0]: read_data = APB_DATA_W'(cring_head);
+        REG_CRING_TAIL[4:0]: read_data = APB_DATA_W'(stat.cring_tail);
         default: hit = 1'b0;
       endcase
     end else if (counter_select) begin
