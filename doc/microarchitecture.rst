@@ -54,7 +54,7 @@ Each unit lives in its own folder under ``rtl/``, is split into modules named ``
      - Main structures
    * - ``sk_regs``
      - APB4 register bank, configuration slots, counters, interrupt
-     - shadow and active slot registers, ring and completion-ring registers, eight event counters
+     - shadow and active slot registers, ring and completion-ring registers, nine event counters
    * - ``sk_queue_mgr``
      - descriptor prefetch and checks, weighted round-robin dispatch, job table, kill, drain and abort, completion records
      - one descriptor buffer per ring, 8-entry job table, record order FIFO
@@ -243,7 +243,7 @@ Finalize and completion
 Register bank
 -------------
 
-``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly. The ring checks register them, so a grant sees a commit from the second cycle after its edge (see Queue manager). ``sk_regs_counters`` holds nine 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses, lost records) and the last and largest fence latency. ERR_INFO and ERR_TAG take the fields of every record that raises ERROR, and ERR_SLOT takes the completion-ring slot of every lost record. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle.
+``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly. The ring checks register them, so a grant sees a commit from the second cycle after its edge (see Queue manager). ``sk_regs_counters`` holds nine 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses, lost records) and the last and largest fence latency. ERR_INFO and ERR_TAG take the fields of every record that raises ERROR, and ERR_SLOT takes the completion-ring slot of every lost record. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle. Every register offset is a constant of ``sk_pkg``. The C header ``sk_regs.h`` and the testbench host repeat them, and a control unit test checks that the three agree.
 
 Queue manager
 -------------
@@ -386,7 +386,7 @@ Query and accumulator store
 
 ``sk_qo_store`` owns the two contexts. Context state (held, kill, the job snapshot) is in registers and broadcast on ``ctx_bus``. ``dispatch.ready`` stays high out of reset, because dispatch targets only a free context. ``dispatch.free[c]`` is registered and stays low while the context is held, while its Q load has reads outstanding and while ``append_busy[c]`` is high. ``ctx[c].kill`` is the registered ``dispatch.kill[c]`` of a held context.
 
-``sk_qo_store_q`` queues Q loads in dispatch order, generates the reads and tracks them in an 8-entry FIFO. Responses are written one row slice per beat into the context's single-port Q RAM. The score array reads Q only after ``q_ready``, and the two contexts have separate RAMs. A load therefore never meets a read of the same RAM. A read returns two cycles after ``q.rd_enable`` (RAM and output register). A read error reports one ``EV_ERROR`` with bus error per job, unless the job has been killed, because a killed job already has its status and its table entry may belong to a later job by the time its last Q reads return. A kill stops the load after its offered read and stays in force after the release, until the next job enters the context. A release alone does not stop the load. A job with an empty range has no K tile, so the score array never waits for its ``q_ready``, and finalize can release its context before all its Q reads are issued. The load still reads every Q line, and the context stays busy until it ends.
+``sk_qo_store_q`` queues Q loads in dispatch order, generates the reads and tracks them in an 8-entry FIFO. Responses are written one row slice per beat into the context's single-port Q RAM. The score array reads Q only after ``q_ready``, and the two contexts have separate RAMs. A load therefore never meets a read of the same RAM. A read returns two cycles after ``q.rd_enable`` (RAM and output register). A read error reports one ``EV_ERROR`` with bus error per job, unless the job has been killed, because a killed job already has its status and its table entry may belong to a later job by the time its last Q reads return. A kill stops the load after its offered read and stays in force after the release, until the next job enters the context. A release alone does not stop the load. A job with an empty range has no K tile, so the score array never waits for its ``q_ready``, and finalize can release its context before all its Q reads are issued. The load still reads every Q line, and the context stays busy until it ends. Such a job's record can therefore be written before its last Q read returns, and its table entry can then hold a later job. The error event names its context in ``data``, and the job table takes it only for an attention job in that context, which no later job can hold while the load runs.
 
 ``sk_qo_store_ml`` keeps m, l and the contribution flag of 64 rows per context in flops. Dispatch sets m to minus infinity and clears the flags, and l is left undefined until the first contribution. Reads return the next cycle and see a write to the same row in the same cycle.
 

@@ -151,14 +151,15 @@ module sk_qo_store
     end
   end
 
+  // Name the context, so that the job table can tell a late error from one of a later job
   always_ff @(posedge clk) begin
     if (error_valid) begin
-      ev.job <= job[error_ctx].job;
+      ev.job  <= job[error_ctx].job;
+      ev.data <= 64'(error_ctx);
     end
   end
 
   assign ev.kind   = EV_ERROR;
   assign ev.status = ST_BUS;
-  assign ev.data   = '0;
 
 endmodule

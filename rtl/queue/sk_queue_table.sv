@@ -36,6 +36,7 @@ module sk_queue_table
 
   localparam logic [31:0] CyclesMax = '1;
   localparam logic [31:0] CyclesStart = 32'd2;
+  localparam int StoreSource = EVENT_SOURCES - 1;
 
   logic         [    JOBS-1:0]            writing;
   sk_job_kind_e [    JOBS-1:0]            kind;
@@ -112,25 +113,39 @@ module sk_queue_table
 
   // Entry state
   for (genvar entry = 0; entry < JOBS; entry++) begin : g_entry
-    logic       allocated;
-    logic       starting;
-    logic       hit_inval;
-    logic       running;
-    sk_status_e status_next;
-    logic       error_seen;
+    logic                     allocated;
+    logic                     starting;
+    logic                     hit_inval;
+    logic                     running;
+    sk_status_e               status_next;
+    logic                     error_seen;
+    logic                     store_matches;
+    logic [EVENT_SOURCES-1:0] event_here;
 
     assign allocated = alloc_valid && alloc_entry == JOB_W'(entry);
     assign starting  = record_start && record_start_entry == JOB_W'(entry);
     assign hit_inval = inval_done_valid && inval_done_job == JOB_W'(entry);
     assign running   = in_use[entry] && !complete[entry] && !writing[entry];
 
+    // Select the events of this entry
+    // A query read error of a job with an empty range can return after its record, when the
+    // entry may hold another job. Take it from the store, the last source, only for an attention
+    // job of the context it names, because that context takes no new job until its load ends.
+    assign store_matches = kind[entry] == KIND_ATTENTION && ctx[entry] == CTX_W'(event_data[StoreSource]);
+
+    always_comb begin
+      for (int source = 0; source < EVENT_SOURCES; source++) begin
+        event_here[source] = event_valid[source] && event_job[source] == JOB_W'(entry);
+      end
+      event_here[StoreSource] = event_here[StoreSource] && store_matches;
+    end
+
     // First error status wins, earlier sources first within a cycle
     always_comb begin
       status_next = result[entry].status;
       error_seen  = 1'b0;
       for (int source = 0; source < EVENT_SOURCES; source++) begin
-        if (event_valid[source] && event_job[source] == JOB_W'(entry)
-            && event_status[source] != ST_SUCCESS) begin
+        if (event_here[source] && event_status[source] != ST_SUCCESS) begin
           error_seen = 1'b1;
           if (status_next == ST_SUCCESS) begin
             status_next = event_status[source];
@@ -166,8 +181,7 @@ module sk_queue_table
           ctx_held[entry] <= 1'b0;
         end
         for (int source = 0; source < EVENT_SOURCES; source++) begin
-          if (event_valid[source] && event_job[source] == JOB_W'(entry)
-              && event_kind[source] == EV_OUTPUT_DONE) begin
+          if (event_here[source] && event_kind[source] == EV_OUTPUT_DONE) begin
             ctx_held[entry] <= 1'b0;
           end
         end
@@ -212,7 +226,7 @@ module sk_queue_table
           inval_done[entry] <= 1'b1;
         end
         for (int source = 0; source < EVENT_SOURCES; source++) begin
-          if (event_valid[source] && event_job[source] == JOB_W'(entry)) begin
+          if (event_here[source]) begin
             case (event_kind[source])
               EV_APPEND_DONE: append_done[entry] <= 1'b1;
               EV_OUTPUT_DONE: output_done[entry] <= 1'b1;
@@ -249,7 +263,7 @@ module sk_queue_table
           result[entry].cycles <= result[entry].cycles + 1'b1;
         end
         for (int source = 0; source < EVENT_SOURCES; source++) begin
-          if (event_valid[source] && event_job[source] == JOB_W'(entry)) begin
+          if (event_here[source]) begin
             if (event_kind[source] == EV_OUTPUT_DONE) begin
               result[entry].masked_rows <= event_data[source];
             end

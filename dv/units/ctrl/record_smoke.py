@@ -1,4 +1,4 @@
-"""Completion record cases: lost record writes and the abort status against the last write response."""
+"""Completion record cases: lost record writes, the abort status against the last write response and late query errors."""
 
 import random
 
@@ -237,6 +237,18 @@ async def lost_records(dut):
     assert info >> 16 == 0, f"{label}: ERR_INFO 0x{info:06x} keeps a lost record's status"
     dut._log.info("%s: ERR_INFO 0x%06x", label, info)
 
+    # Two lost records in a row, and the second one's own status replaces the first one's
+    label = "ring 3, two lost records in a row"
+    await apb.write(CRING_HEAD, (tail_before + 3) % CRING_ENTRIES)
+    await apb.write(IRQ_STATUS, 0xFF)
+    tail_before = await apb.read(CRING_TAIL)
+    before = await bench.counters()
+    records.lost_addrs = {slot_addr(tail_before), slot_addr(tail_before + 1)}
+    burst = await copy_burst(bench, 3, [0x510, 0x511, 0x512], [ST_BUS, ST_SUCCESS, ST_SUCCESS])
+    info = await check_burst(bench, label, 3, burst, before, tail_before)
+    assert info == ST_RECORD_LOST | (3 << 8), f"{label}: ERR_INFO 0x{info:06x} keeps the first lost record's status"
+    dut._log.info("%s: ERR_INFO 0x%06x, ERR_SLOT %d", label, info, (tail_before + 1) % CRING_ENTRIES)
+
     bench.check_addresses()
     assert await apb.read(ring_reg(2, "HEAD")) == 12
     dut._log.info("%d records, %d lost, all at consecutive ring slots", len(records.records), sum(record["lost"] for record in records.records))
@@ -336,3 +348,111 @@ async def abort_against_last_response(dut):
     record = await bench.wait_record(tag)
     assert record["status"] == ST_DECODE, f"error before the abort: status {record['status']}, expected {ST_DECODE}"
     dut._log.info("error before the abort kept status %d", record["status"])
+
+
+@cocotb.test()
+async def lost_records_in_abort(dut):
+    """Records of an aborted ring lost on the bus: two in a row among the descriptors that the
+    abort completes without dispatch, and that of the running job, each with status aborted."""
+    await start(dut, seed=25)
+    bench = RecordBench(dut)
+    await bench.setup()
+    apb = bench.apb
+    records = bench.records
+    queue = 1
+    label = f"ring {queue}, records lost in an abort"
+    await apb.write(IRQ_STATUS, 0xFF)
+    tail_before = await apb.read(CRING_TAIL)
+    before = await bench.counters()
+
+    # Run one job, then hold three descriptors on the paused ring
+    await bench.post(queue, [attention_desc(tag=0x700, seq_id=60)])
+    ctx, job = await bench.wait_dispatch(1)
+    await apb.write(ring_reg(queue, "CTRL"), 0x1)
+    await bench.post(queue, [attention_desc(tag=0x701 + index, seq_id=61 + index) for index in range(3)])
+    for _ in range(100):
+        await FallingEdge(dut.clk)
+
+    # Abort with the responses held, so that the held descriptors' records return back to back
+    records.lost_addrs = {slot_addr(tail_before + slot) for slot in (1, 2, 3)}
+    records.hold = True
+    issued = records.aw_taken
+    await apb.write(ring_reg(queue, "CTRL"), 0x5)
+    await wait_for(dut, lambda: records.aw_taken >= issued + 3, 1000, "records of the held descriptors")
+    for _ in range(2 * records.b_latency):
+        await FallingEdge(dut.clk)
+    records.hold = False
+    await wait_for(dut, lambda: len(records.records) >= 3, 500, "record responses")
+    cycles = [record["cycle"] for record in records.records]
+    assert cycles == list(range(cycles[0], cycles[0] + 3)), f"{label}: responses not back to back: cycles {cycles}"
+    assert (await apb.read(ring_reg(queue, "STATUS"))) & 0x4, f"{label}: ABORTING cleared while the job runs"
+
+    # End the running job, whose record is lost too
+    bench.store.release(ctx)
+    bench.events.send("finalize", job["job"], EV_OUTPUT_DONE, ST_SUCCESS, 0)
+    await bench.wait_record(0x700)
+    await wait_for(dut, lambda: int(dut.dispatch_job_kill.value) == 0, 50, "job kill to drop")
+    burst = records.records
+    assert [record["tag"] for record in burst] == [0x701, 0x702, 0x703, 0x700], f"{label}: records {[hex(record['tag']) for record in burst]}"
+    assert all(record["status"] == ST_ABORTED for record in burst), f"{label}: statuses {[record['status'] for record in burst]}"
+    assert [record["lost"] for record in burst] == [False, True, True, True]
+    info = await check_burst(bench, label, queue, burst, before, tail_before)
+    assert info == ST_RECORD_LOST | (queue << 8) | (ST_ABORTED << 16), f"{label}: ERR_INFO 0x{info:06x}"
+
+    # The abort is over, and no aborted descriptor was dispatched
+    assert await apb.read(ring_reg(queue, "STATUS")) == 0x9, f"{label}: ring still aborting or not paused"
+    assert await apb.read(ring_reg(queue, "HEAD")) == 4
+    assert len(bench.store.jobs) == 1, f"{label}: an aborted descriptor was dispatched"
+    bench.check_addresses()
+    dut._log.info("%s: ERR_INFO 0x%06x, three of four records lost, abort ended", label, info)
+
+
+@cocotb.test()
+async def late_query_error(dut):
+    """A query read error that returns after the record of its job, as for a job with an empty
+    range, leaves the next job in the same table entry alone, unless that job holds the context
+    the error names."""
+    await start(dut, seed=27)
+    bench = RecordBench(dut)
+    await bench.setup()
+    events = bench.events
+    store = bench.store
+    commands = bench.commands
+
+    # Finish an attention job, whose query load is still running
+    await bench.post(0, [attention_desc(tag=0x7A0, seq_id=80)])
+    first_ctx, first = await bench.wait_dispatch(1)
+    store.release(first_ctx)
+    events.send("finalize", first["job"], EV_OUTPUT_DONE, ST_SUCCESS, 0)
+    record = await bench.wait_record(0x7A0)
+    assert record["status"] == ST_SUCCESS, f"first job: status {record['status']}"
+
+    # A copy takes the freed entry, and the late error of the first job arrives
+    await bench.post(0, [dict(opcode=OP_COPY, tag=0x7A1, src_page=1, dst_page=2, k_lines=8, v_lines=8)], layout=CMD_DESC)
+    await wait_for(dut, lambda: len(commands.cmds) >= 1, 2000, "copy dispatch")
+    copy_job = commands.cmds[0]["job"]
+    assert copy_job == first["job"], f"copy in entry {copy_job}, the first job had entry {first['job']}"
+    events.send("store", first["job"], EV_ERROR, ST_BUS, first_ctx)
+    for _ in range(10):
+        await FallingEdge(dut.clk)
+    events.send("append", copy_job, EV_COPY_DONE, ST_SUCCESS, COPY_DONE_DATA)
+    record = await bench.wait_record(0x7A1)
+    assert record["status"] == ST_SUCCESS, f"copy after a late query error: status {record['status']}"
+    dut._log.info("late query error of entry %d left the copy in that entry with status %d", copy_job, record["status"])
+
+    # An attention job in the other context ignores it too, and takes an error of its own
+    await bench.post(0, [attention_desc(tag=0x7A2, seq_id=81)])
+    ctx, job = await bench.wait_dispatch(2)
+    assert job["job"] == first["job"], f"second attention job in entry {job['job']}, expected {first['job']}"
+    events.send("store", job["job"], EV_ERROR, ST_BUS, 1 - ctx)
+    for _ in range(10):
+        await FallingEdge(dut.clk)
+    assert int(dut.dispatch_kill.value) == 0, "error naming the other context killed the job"
+    events.send("store", job["job"], EV_ERROR, ST_BUS, ctx)
+    await wait_for(dut, lambda: (int(dut.dispatch_kill.value) >> ctx) & 1 == 1, 50, "kill of the context")
+    store.release(ctx)
+    events.send("finalize", job["job"], EV_OUTPUT_DONE, ST_SUCCESS, 0)
+    record = await bench.wait_record(0x7A2)
+    assert record["status"] == ST_BUS, f"own query error: status {record['status']}, expected {ST_BUS}"
+    await wait_for(dut, lambda: int(dut.dispatch_kill.value) == 0, 50, "kill to drop")
+    dut._log.info("attention job in context %d ignored an error naming context %d and failed on its own", ctx, 1 - ctx)

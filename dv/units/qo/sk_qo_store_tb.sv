@@ -75,7 +75,8 @@ module sk_qo_store_tb
     output logic [   WordWidth-1:0] of_rd_data,
     output logic                    ev_valid,
     output logic [       JOB_W-1:0] ev_job,
-    output logic [             7:0] ev_status
+    output logic [             7:0] ev_status,
+    output logic [            63:0] ev_data
 );
 
   sk_dispatch_if dispatch_bus ();
@@ -191,6 +192,7 @@ module sk_qo_store_tb
   assign ev_valid = ev_bus.valid;
   assign ev_job = ev_bus.job;
   assign ev_status = ev_bus.status;
+  assign ev_data = ev_bus.data;
 
   // Hold the design in reset from time zero until the testbench drives rst_n low, because a
   // random initial clock level can look like an edge before the first reset.

@@ -58,6 +58,7 @@ class Bench:
         self.responses = deque()
         self.error_lines = set()
         self.events = []
+        self.event_contexts = []
         self.hold_requests = False
 
     async def start(self):
@@ -142,6 +143,7 @@ class Bench:
 
         if int(dut.ev_valid.value):
             self.events.append((int(dut.ev_job.value), int(dut.ev_status.value)))
+            self.event_contexts.append(int(dut.ev_data.value))
 
     async def tick(self, count=1):
         for _ in range(count):
@@ -471,7 +473,8 @@ async def dropped_query_reads(dut):
 @cocotb.test()
 async def released_load_finishes(dut):
     """A context released during its query load, as for a job with an empty range, still
-    requests every query line once, and is freed only after the last response."""
+    requests every query line once, and is freed only after the last response. A kill after
+    the release stops the load, and an error response to one of its reads raises no event."""
     random.seed(int(os.environ.get("SK_SEED", "5")) + 5)
     bench = HeldBench(dut)
     await bench.start()
@@ -499,7 +502,22 @@ async def released_load_finishes(dut):
     assert not bench.events, f"events {bench.events}"
     log(f"released load requested all {total} lines in {len(bench.requests)} reads")
 
-    # A kill after the release still stops the load after its offered read
+    # Release before the first read is taken, so that every read of the load comes after it
+    bench.requests.clear()
+    bench.hold_requests = True
+    await bench.dispatch(0, 5, rows, max_head_dim, q_addr)
+    await bench.wait_for(lambda: int(dut.req_valid.value), "first read offered")
+    await bench.release(0)
+    await bench.tick(20)
+    bench.hold_requests = False
+    await bench.wait_for(lambda: int(dut.free.value) & 1, "context 0 free after its load")
+    lines = [address + 64 * beat for address, beats in bench.requests for beat in range(beats)]
+    assert lines == expected, f"{len(lines)} query lines requested after a release before the first read, expected {total}"
+    assert not bench.events, f"events {bench.events}"
+    log(f"load released before its first read requested all {total} lines in {len(bench.requests)} reads")
+
+    # A kill after the release still stops the load after its offered read, and an error
+    # response to one of its reads in flight raises no event
     bench.requests.clear()
     bench.hold_responses = True
     await bench.dispatch(1, 4, rows, max_head_dim, q_addr)
@@ -510,6 +528,7 @@ async def released_load_finishes(dut):
     dut.kill.value = 0
     await bench.tick(20)
     taken = len(bench.requests)
+    bench.error_lines.update({q_addr, q_addr + 64})
     bench.hold_responses = False
     await bench.wait_for(lambda: (int(dut.free.value) >> 1) & 1, "context 1 free after its load")
     assert len(bench.requests) == taken, f"{len(bench.requests) - taken} reads taken after the kill"
@@ -517,14 +536,16 @@ async def released_load_finishes(dut):
     reads = 1 + -(-(total - 1) // 64)
     if reads > TRACK_DEPTH:
         assert requested < total, "killed load requested every line although its last read waited for a response"
-    assert not bench.events, f"events {bench.events}"
+    assert not bench.events, f"events {bench.events} from a killed load"
+    bench.error_lines.clear()
     log(f"load of {reads} reads killed after its release stopped at {requested} of {total} lines")
 
 
 @cocotb.test()
 async def repeated_load_errors(dut):
-    """Each context reports its first query read error once per load, however many of its
-    beats fail, and an error in one context does not hide the first error of the other."""
+    """Each context reports its first query read error once per load and names itself in the
+    event, however many of its beats fail, and an error in one context does not hide the first
+    error of the other."""
     random.seed(int(os.environ.get("SK_SEED", "5")) + 3)
     bench = Bench(dut)
     await bench.start()
@@ -538,7 +559,8 @@ async def repeated_load_errors(dut):
         await bench.wait_for(lambda: (int(dut.ctx_q_ready.value) >> ctx) & 1, f"context {ctx} query ready")
         await bench.tick(4)
     assert bench.events == [(4, ST_BUS), (5, ST_BUS)], f"events {bench.events}"
-    log("one bus error event per load with two failing beats, in either context")
+    assert bench.event_contexts == [0, 1], f"events name contexts {bench.event_contexts}"
+    log("one bus error event per load with two failing beats, in either context, naming its context")
 
 
 @cocotb.test()
