@@ -237,7 +237,7 @@ async def lost_records(dut):
     assert info >> 16 == 0, f"{label}: ERR_INFO 0x{info:06x} keeps a lost record's status"
     dut._log.info("%s: ERR_INFO 0x%06x", label, info)
 
-    # Two lost records in a row, and the second one's own status replaces the first one's
+    # Lose two records in a row, so that the second one's own status replaces the first one's
     label = "ring 3, two lost records in a row"
     await apb.write(CRING_HEAD, (tail_before + 3) % CRING_ENTRIES)
     await apb.write(IRQ_STATUS, 0xFF)
@@ -399,7 +399,7 @@ async def lost_records_in_abort(dut):
     info = await check_burst(bench, label, queue, burst, before, tail_before)
     assert info == ST_RECORD_LOST | (queue << 8) | (ST_ABORTED << 16), f"{label}: ERR_INFO 0x{info:06x}"
 
-    # The abort is over, and no aborted descriptor was dispatched
+    # Check that the abort is over and that no aborted descriptor was dispatched
     assert await apb.read(ring_reg(queue, "STATUS")) == 0x9, f"{label}: ring still aborting or not paused"
     assert await apb.read(ring_reg(queue, "HEAD")) == 4
     assert len(bench.store.jobs) == 1, f"{label}: an aborted descriptor was dispatched"
@@ -427,7 +427,7 @@ async def late_query_error(dut):
     record = await bench.wait_record(0x7A0)
     assert record["status"] == ST_SUCCESS, f"first job: status {record['status']}"
 
-    # A copy takes the freed entry, and the late error of the first job arrives
+    # Let a copy take the freed entry, then send the late error of the first job
     await bench.post(0, [dict(opcode=OP_COPY, tag=0x7A1, src_page=1, dst_page=2, k_lines=8, v_lines=8)], layout=CMD_DESC)
     await wait_for(dut, lambda: len(commands.cmds) >= 1, 2000, "copy dispatch")
     copy_job = commands.cmds[0]["job"]
@@ -440,7 +440,7 @@ async def late_query_error(dut):
     assert record["status"] == ST_SUCCESS, f"copy after a late query error: status {record['status']}"
     dut._log.info("late query error of entry %d left the copy in that entry with status %d", copy_job, record["status"])
 
-    # An attention job in the other context ignores it too, and takes an error of its own
+    # Check that an attention job in the other context ignores it and takes an error of its own
     await bench.post(0, [attention_desc(tag=0x7A2, seq_id=81)])
     ctx, job = await bench.wait_dispatch(2)
     assert job["job"] == first["job"], f"second attention job in entry {job['job']}, expected {first['job']}"

@@ -516,8 +516,8 @@ async def released_load_finishes(dut):
     assert not bench.events, f"events {bench.events}"
     log(f"load released before its first read requested all {total} lines in {len(bench.requests)} reads")
 
-    # A kill after the release still stops the load after its offered read, and an error
-    # response to one of its reads in flight raises no event
+    # Kill after the release, which still stops the load after its offered read, and fail two
+    # of its reads in flight, which must raise no event
     bench.requests.clear()
     bench.hold_responses = True
     await bench.dispatch(1, 4, rows, max_head_dim, q_addr)
