@@ -243,7 +243,7 @@ Finalize and completion
 Register bank
 -------------
 
-``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly. The ring checks register them, so a grant sees a commit from the second cycle after its edge (see Queue manager). ``sk_regs_counters`` holds nine 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses, lost records) and the last and largest fence latency. ERR_INFO and ERR_TAG take the fields of every record that raises ERROR, and ERR_SLOT takes the completion-ring slot of every lost record. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle. Every register offset is a constant of ``sk_pkg``. The C header ``sk_regs.h`` and the testbench host repeat them, and a control unit test checks that the three agree.
+``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly. The ring checks register them, so a grant sees a commit from the second cycle after its edge (see Queue manager). ``sk_regs_counters`` holds nine 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses, lost records) and the last and largest fence latency. ERR_INFO and ERR_TAG take the fields of every record that raises ERROR, and ERR_SLOT takes the completion-ring slot of every lost record. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle. The ring clears its draining flag one edge before the bank takes the drained pulse, so RING_CTRL and RING_STATUS show DRAINING while either is set, and DRAINING, PAUSE and DRAINED change at one edge. Every register offset is a constant of ``sk_pkg``. The C header ``sk_regs.h`` and the testbench host repeat them, and a control unit test checks that the three agree.
 
 Queue manager
 -------------

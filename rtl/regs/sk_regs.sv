@@ -96,6 +96,7 @@ module sk_regs
   logic       [      QUEUES-1:0][             7:0] ring_weight;
   logic       [      QUEUES-1:0]                   ring_pause;
   logic       [      QUEUES-1:0]                   ring_empty;
+  logic       [      QUEUES-1:0]                   ring_draining;
   logic       [      QUEUES-1:0]                   drain_request;
   logic       [      QUEUES-1:0]                   abort_request;
 
@@ -289,6 +290,11 @@ module sk_regs
         ring_size_code[q]
     )) == '0;
 
+    // Show DRAINING until the edge that sets PAUSE and DRAINED
+    // The ring ends its drain one edge before the register bank takes the drained pulse, so
+    // DRAINING alone would read clear for a cycle on a ring that is not yet paused.
+    assign ring_draining[q] = stat.ring_draining[q] || stat.ring_drained[q];
+
     always_comb begin
       cfg.ring[q].base = {ring_base[q], 6'd0};
       cfg.ring[q].size_log2 = ring_size_code[q];
@@ -407,12 +413,12 @@ module sk_regs
         RING_WEIGHT: read_data = APB_DATA_W'(ring_weight[ring_number]);
         RING_CTRL: begin
           read_data[CtrlPause] = ring_pause[ring_number];
-          read_data[CtrlDrain] = stat.ring_draining[ring_number];
+          read_data[CtrlDrain] = ring_draining[ring_number];
           read_data[CtrlAbort] = stat.ring_aborting[ring_number];
         end
         RING_STATUS: begin
           read_data[0] = ring_pause[ring_number];
-          read_data[1] = stat.ring_draining[ring_number];
+          read_data[1] = ring_draining[ring_number];
           read_data[2] = stat.ring_aborting[ring_number];
           read_data[3] = ring_empty[ring_number];
         end

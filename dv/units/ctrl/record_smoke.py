@@ -21,6 +21,7 @@ from ctrl_env import (
     IRQ_ERROR,
     IRQ_STATUS,
     OP_COPY,
+    OP_INVAL_SEQ,
     RECORD,
     ST_ABORTED,
     ST_BUS,
@@ -456,3 +457,43 @@ async def late_query_error(dut):
     assert record["status"] == ST_BUS, f"own query error: status {record['status']}, expected {ST_BUS}"
     await wait_for(dut, lambda: int(dut.dispatch_kill.value) == 0, 50, "kill to drop")
     dut._log.info("attention job in context %d ignored an error naming context %d and failed on its own", ctx, 1 - ctx)
+
+
+@cocotb.test()
+async def drain_end_edge(dut):
+    """The end of a drain clears DRAINING and sets PAUSE at one edge, so that no read of a
+    ring whose drain waits for its last record response finds it neither draining nor paused."""
+    await start(dut, seed=29)
+    bench = RecordBench(dut)
+    await bench.setup()
+    apb = bench.apb
+    records = bench.records
+    queue = 2
+    draining_status = 0xA
+    paused_status = 0x9
+
+    # Vary the first read against the held response, so that one read falls on each cycle
+    for phase in range(3):
+        await apb.write(IRQ_STATUS, 0xFF)
+        await apb.write(ring_reg(queue, "CTRL"), 0)
+        records.hold = True
+        issued = records.aw_taken
+        await bench.post(queue, [dict(opcode=OP_INVAL_SEQ, tag=0x7C0 + phase, seq_id=90 + phase)])
+        await wait_for(dut, lambda: records.aw_taken > issued, 1000, "record of the invalidation")
+        await apb.write(ring_reg(queue, "CTRL"), 0x2)
+        status = await apb.read(ring_reg(queue, "STATUS"))
+        assert status == draining_status, f"phase {phase}: STATUS 0x{status:x} while the drain waits"
+
+        # Return the response and read STATUS back to back
+        await FallingEdge(dut.clk)
+        records.hold = False
+        for _ in range(phase):
+            await FallingEdge(dut.clk)
+        samples = [await apb.read(ring_reg(queue, "STATUS")) for _ in range(8)]
+        ended = samples.index(paused_status) if paused_status in samples else len(samples)
+        expected = [draining_status] * ended + [paused_status] * (len(samples) - ended)
+        assert samples == expected, f"phase {phase}: STATUS reads {[hex(sample) for sample in samples]}"
+        assert ended < len(samples), f"phase {phase}: drain still running after {len(samples)} reads"
+        irq_status = await apb.read(IRQ_STATUS)
+        assert irq_status & (1 << (4 + queue)), f"phase {phase}: IRQ_STATUS 0x{irq_status:02x} without DRAINED"
+        dut._log.info("phase %d: STATUS reads %s", phase, " ".join(f"0x{sample:x}" for sample in samples))
