@@ -804,7 +804,7 @@ Token ``pos`` is masked for row ``r`` (query token ``u``) when it lies outside `
 
 The slot's KV format must suit every entry the job reads: a BF16 slot reads BF16 and compressed entries, an FP8 slot reads FP8 entries. Any other entry format fails the job with format mismatch.
 
-For every row the engine writes D BF16 outputs and the LSE. A row whose running maximum is still minus infinity at the end (no contributing token, or every contributing score is minus infinity) writes +0 outputs and an LSE of minus infinity (0xFF800000), and sets bit ``r`` of masked_rows. A job with ``start == end`` reads no page, and every row is such a row. Rows R to 63 are not written.
+For every row the engine writes D BF16 outputs and the LSE. A row whose running maximum is still minus infinity at the end (no contributing token, or every contributing score is minus infinity) writes +0 outputs and an LSE of minus infinity (0xFF800000), and sets bit ``r`` of masked_rows. A job with ``start == end`` reads no page, and every row is such a row. Its outputs do not depend on Q, so its record can be written before its Q read returns, and an error response to that read is then discarded. Rows R to 63 are not written.
 
 The engine processes every 16-token tile (tokens ``16j`` to ``16j + 15``) that holds at least one token of ``[start, end)``, in increasing position order. It reads a BF16 or FP8 plane only for the 64-byte beats that hold tokens of ``[start, end)``, and a compressed plane whole, up to its line count. Positions are compared exactly: ``qpos0 + u``, ``pos + W``, ``qpos0 + new_rows`` and the end of a logical block (``block * P + P``, which is 2^32 for the last block of the field) are computed without wrapping.
 
