@@ -45,7 +45,7 @@ from sk_tb.host import (
 )
 from sk_tb.runner import run_cocotb, sim_cases
 
-DESC_AHEAD = 4
+DESC_AHEAD = 3
 JOB_TABLE_ENTRIES = 8
 PAGE_TOKENS = 16
 LONG_TOKENS = 1024
@@ -75,6 +75,12 @@ FAST_READS = ReadPortConfig(latency=1)
 STEP_RING_LOG2 = (1, 2, 3, 4)
 STEP_JOBS = (5, 7, 9, 12)
 FIRST_RING_JOBS = 3
+
+# Turns from reset, with ring 1 running out before its weight is used
+TURN_WEIGHTS = (2, 3, 3, 1)
+TURN_JOBS = (4, 1, 4, 4)
+TURN_ORDER = (0, 0, 1, 2, 2, 2, 3, 0)
+SKIP_WEIGHT = 2
 
 
 def say(bench, text):
@@ -115,11 +121,13 @@ class AheadCase:
 
     # Announcement
 
-    async def place(self, queue, label, seq=None, model=True, record_tag=None, generation=None):
+    async def place(self, queue, label, seq=None, model=True, record_tag=None, generation=None, **fields):
         seq = self.shared if seq is None else seq
         descriptor = self.bench.attention(seq, 0, self.rng)
         if generation is not None:
             descriptor.generation = generation
+        for name, value in fields.items():
+            setattr(descriptor, name, value)
         job = await self.bench.submit(queue, descriptor, label=label, model=model, doorbell=False, record_tag=record_tag)
         job.seq = seq
         job.slot_address = self.host.rings[queue] + DESCRIPTOR_BYTES * job.index
@@ -476,6 +484,83 @@ async def weight_shares_single_page(dut):
 async def weight_shares_long_jobs(dut):
     window = LONG_WINDOW if targets_apply(build_params()) else LONG_WINDOW_OTHER_BUILDS
     await weight_shares(dut, 402, LONG_TOKENS, window, LONG_BACKLOG, LONG_FEED_GAP, finish_by_abort=True)
+
+
+async def release_together(case, rings):
+    """Read the heads of paused rings ahead, clear PAUSE with ENABLE clear, then set ENABLE in one write."""
+    env = case.env
+    await env.cycles(READ_SETTLE)
+    await env.apb.write(REG_CTRL, 0)
+    for queue in rings:
+        await case.control(queue, 0)
+    await env.cycles(READ_SETTLE // 4)
+    jobs = [job for job in case.announced if job.queue in rings and job.record is None]
+    case.check_not_started(jobs, "before ENABLE was set again")
+    read = [len(case.read_slots([job for job in jobs if job.queue == queue])) for queue in rings]
+    say(case.bench, f"rings {list(rings)}: {read} descriptors read ahead when ENABLE is set")
+    if 0 in read:
+        case.problems.append(f"rings {list(rings)} had {read} descriptors read ahead, so not every ring had a head ready")
+    await env.apb.write(REG_CTRL, CTRL_ENABLE)
+    await service_until(case.bench, lambda: all(job.record is not None for job in jobs), what=f"the jobs of rings {list(rings)}")
+    case.scan_q_reads()
+    started = sorted((job for job in jobs if getattr(job, "q_read", None) is not None), key=lambda job: job.q_read)
+    return [job.queue for job in started]
+
+
+@cocotb.test()
+async def round_robin_turns(dut):
+    case = await start_case(dut, 412, read_config=FAST_READS)
+    env, bench = case.env, case.bench
+
+    # First turns after reset, every ring with a head ready
+    for queue in range(RING_COUNT):
+        await env.apb.write(ring_register(queue, RING_WEIGHT), TURN_WEIGHTS[queue])
+        await case.control(queue, RING_CTRL_PAUSE)
+    for queue in range(RING_COUNT):
+        await case.jobs(queue, TURN_JOBS[queue], f"ring {queue} turn job")
+    order = await release_together(case, range(RING_COUNT))
+    first = tuple(order[: len(TURN_ORDER)])
+    say(bench, f"weights {TURN_WEIGHTS} with {TURN_JOBS} jobs: dispatch order {''.join(map(str, order))}")
+    if first != TURN_ORDER:
+        case.problems.append(f"first dispatches after reset from rings {first}, expected {TURN_ORDER}")
+
+    # Rejected and unreadable heads take one dispatch of their ring's turn
+    for queue in (0, 1):
+        await env.apb.write(ring_register(queue, RING_WEIGHT), SKIP_WEIGHT)
+        await case.control(queue, RING_CTRL_PAUSE)
+    skipped = []
+    errors = []
+    for number in range(4):
+        if number == 0:
+            job = await case.place(0, "ring 0 head with qtok 0", qtok=0)
+            bench.expect_status(job, Status.BAD_DESCRIPTOR)
+        elif number == 2:
+            address = case.host.rings[0] + DESCRIPTOR_BYTES * case.host.tails[0]
+            errors.append(env.mem.inject_error(address, DESCRIPTOR_BYTES, write=False, port="r0", ids={CONTROL_READ_ID}))
+            job = await case.place(0, "ring 0 unreadable head", model=False, record_tag=0)
+            job.result = bench.engine.unreadable(0, job.index)
+        else:
+            job = await case.place(0, f"ring 0 job {number}")
+        skipped.append(job)
+    await case.announce(0)
+    await case.jobs(1, 4, "ring 1 job")
+    order = await release_together(case, (0, 1))
+    for error in errors:
+        env.mem.remove_error(error)
+    say(bench, f"ring 0 heads {[job.label for job in skipped]}: dispatch order {''.join(map(str, order))}")
+    runs = []
+    for queue in order:
+        if runs and runs[-1][0] == queue:
+            runs[-1][1] += 1
+        else:
+            runs.append([queue, 1])
+    if any(queue == 0 and length != 1 for queue, length in runs) or any(length > SKIP_WEIGHT for _, length in runs):
+        case.problems.append(f"dispatch runs {runs} with weight {SKIP_WEIGHT} on both rings, expected ring 0 to take one job per turn beside its rejected or unreadable head")
+    for job in skipped[::2]:
+        expected = Status.BAD_DESCRIPTOR if job is skipped[0] else Status.BUS_ERROR
+        if job.record.status != expected or case.started(job):
+            case.problems.append(f"{job.label}: {job.record.status_name}, expected {expected.name} without dispatch")
+    await case.finish("round-robin turns")
 
 
 # Read-ahead rules
