@@ -441,9 +441,7 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - ``abort_with_copy_compress_and_invalidate``
      - A copy, a compress, an invalidate, a second copy and an attention job wait behind an append whose B responses are held, and then behind a copy whose reads are held. The ring is paused, HEAD is read and the ring is aborted. A dispatched command must complete with its own status and its data must match the model, and a queued one must complete aborted without a copy read or write.
    * - ``weights_rewritten_while_busy``
-     - Every ring holds 24 jobs with weights 3, 1, 1 and 1, which are rewritten to 1, 0, 2 and 4 once 24 jobs have read their Q. The dispatch order is taken from the Q reads. Over two rounds before the rewrite (after six warm-up dispatches), and two rounds that start 12 dispatches after it, each ring's count must lie between one round less and one round more than its weight allows, and no ring may take more dispatches in a row than its weight. Every ring is then aborted, and a job that had not read its Q must complete aborted without an output write.
-
-The engine reads one descriptor ahead per ring, so with short jobs a ring often has no dispatchable head when its turn comes back, and the order falls back to plain round-robin. The weights case therefore slows its jobs, with 64 tokens at LANES=512 (32 at LANES=64) and read data offered in half of the cycles, so that a ring's next descriptor arrives before its next turn.
+     - Every ring holds 32 single-page jobs (D=64, G=8) at the default memory timing, with weights 3, 1, 1 and 1, which are rewritten to 1, 0, 2 and 4 once 24 jobs have read their Q. The dispatch order is taken from the Q reads. Over two rounds before the rewrite (after six warm-up dispatches), and two rounds that start 12 dispatches after it, each ring's count must lie between one round less and one round more than its weight allows, and no ring may take more dispatches in a row than its weight. Every ring is then aborted, and a job that had not read its Q must complete aborted without an output write.
 
 ``python3 -m pytest -q dv/tests/test_ring_control.py -n 2`` passed all 34 items (17 cases on both shipped builds) on 5bb5161 on 2026-12-21, in 742 s of wall time on an 8-core machine shared with other runs (load average 17 to 18). The default build simulated 259,000 cycles in 904 s of item time and the smallest build 379,000 cycles in 317 s, so the item times are not comparable with ``dv/durations.txt``. In every abort the engine completed a job without output writes as aborted, and a job whose writes had all returned with its own status. It completed the jobs caught with output writes in flight as aborted.
 

@@ -1,5 +1,6 @@
 """Descriptor read-ahead and weighted shares"""
 
+import os
 from collections import defaultdict
 
 import cocotb
@@ -9,7 +10,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from helpers_ext import final_check, frame_span, head_dim_for_build, poll_until, service_until, start_bench
 
 from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
-from sk_tb.bench import CONTROL_READ_ID, KV_READ_IDS, RECORD_WRITE_ID, build_params, targets_apply
+from sk_tb.bench import CONTROL_READ_ID, KV_READ_IDS, RECORD_WRITE_ID
 from sk_tb.env import streaming_read_config
 from sk_tb.host import (
     CTRL_ENABLE,
@@ -43,7 +44,7 @@ from sk_tb.host import (
     Status,
     ring_register,
 )
-from sk_tb.runner import run_cocotb, sim_cases
+from sk_tb.runner import case_builds, cocotb_tests, named_build, run_cocotb
 
 DESC_AHEAD = 3
 JOB_TABLE_ENTRIES = 8
@@ -61,14 +62,17 @@ FIRST_WEIGHTS = (3, 1, 1, 1)
 SECOND_WEIGHTS = (1, 2, 4, 8)
 SHARE_TOLERANCE = 0.05
 SHARE_RING_LOG2 = 6
-SHORT_WINDOW = 210
-LONG_WINDOW = 60
-LONG_WINDOW_OTHER_BUILDS = 30
+SHARE_WINDOW = 210
+DISPATCH_ALLOWANCE = 40_000
 SHORT_BACKLOG = 24
 LONG_BACKLOG = 10
 SHORT_FEED_GAP = 64
 LONG_FEED_GAP = 1024
 REPORT_EVERY = 30
+
+# The long-job share case simulates about two million cycles on the default build
+REGRESS_ONLY = ("weight_shares_long_jobs",)
+REGRESS_TIMEOUT = 4 * 3600
 
 # Descriptor reads answered after one cycle, so that a read beyond TAIL would show at once
 FAST_READS = ReadPortConfig(latency=1)
@@ -382,7 +386,7 @@ class ShareRun(AheadCase):
             await self.env.cycles(self.gap)
 
     async def wait_dispatches(self, count, after=0):
-        deadline = self.env.cycle + 4_000_000
+        deadline = self.env.cycle + DISPATCH_ALLOWANCE * count
         while sum(1 for job in self.order if job.q_read > after) < count:
             assert self.env.cycle < deadline, f"{count} dispatches not seen"
             await self.env.cycles(256)
@@ -477,13 +481,12 @@ async def weight_shares(dut, seed, tokens, window, backlog, gap, finish_by_abort
 
 @cocotb.test()
 async def weight_shares_single_page(dut):
-    await weight_shares(dut, 401, PAGE_TOKENS, SHORT_WINDOW, SHORT_BACKLOG, SHORT_FEED_GAP, finish_by_abort=False)
+    await weight_shares(dut, 401, PAGE_TOKENS, SHARE_WINDOW, SHORT_BACKLOG, SHORT_FEED_GAP, finish_by_abort=False)
 
 
 @cocotb.test()
 async def weight_shares_long_jobs(dut):
-    window = LONG_WINDOW if targets_apply(build_params()) else LONG_WINDOW_OTHER_BUILDS
-    await weight_shares(dut, 402, LONG_TOKENS, window, LONG_BACKLOG, LONG_FEED_GAP, finish_by_abort=True)
+    await weight_shares(dut, 402, LONG_TOKENS, SHARE_WINDOW, LONG_BACKLOG, LONG_FEED_GAP, finish_by_abort=True)
 
 
 async def release_together(case, rings):
@@ -1074,7 +1077,22 @@ async def drain_end_against_pause_write(dut):
     await case.finish("drain end against a PAUSE write")
 
 
+def ahead_cases(regress):
+    names = [name for name in cocotb_tests(__file__) if (name in REGRESS_ONLY) == regress]
+    builds = os.environ.get("SK_REGRESS_BUILDS", "default small").split() if regress else case_builds()
+    return [pytest.param(named_build(build), name, id=f"{build}-{name}") for build in builds for name in names]
+
+
 @pytest.mark.sim
-@pytest.mark.parametrize("config, case", sim_cases(__file__))
+@pytest.mark.parametrize("config, case", ahead_cases(regress=False))
 def test_read_ahead(config, case):
     run_cocotb("test_read_ahead", config, testcase=case)
+
+
+# Collect the long-job share case only for make regress
+if int(os.environ.get("SK_REGRESS_SEEDS", "0")):
+
+    @pytest.mark.sim
+    @pytest.mark.parametrize("config, case", ahead_cases(regress=True))
+    def test_read_ahead_regress(config, case):
+        run_cocotb("test_read_ahead", config, testcase=case, timeout=REGRESS_TIMEOUT)
