@@ -445,6 +445,45 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
 
 ``python3 -m pytest -q dv/tests/test_ring_control.py -n 2`` passed all 34 items (17 cases on both shipped builds) on 5bb5161 on 2026-12-21, in 742 s of wall time on an 8-core machine shared with other runs (load average 17 to 18). The default build simulated 259,000 cycles in 904 s of item time and the smallest build 379,000 cycles in 317 s, so the item times are not comparable with ``dv/durations.txt``. In every abort the engine completed a job without output writes as aborted, and a job whose writes had all returned with its own status. It completed the jobs caught with output writes in flight as aborted.
 
+Descriptor read-ahead cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_read_ahead.py`` checks the read-ahead, HEAD, pause, drain and weighted round-robin rules of the interface specification (Descriptor rings) at the ports of ``sk_top``. Every job is compared with the model and must complete exactly once, and JOBS_DONE must equal the number of descriptors announced. At the end of every case the bus log must show each announced descriptor read exactly once, after its doorbell and in ring order, and no read of a ring slot that was not announced. Dispatch is taken from the first Q read of each job, because Q reads leave in dispatch order on the control read ID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``weight_shares_single_page``
+     - Every ring of 64 entries is kept at 24 announced BF16 decode jobs of one 16-token page (D=128, G=8) with 180-cycle read latency and reordering across IDs. The weights are 3, 1, 1 and 1, and then 1, 2, 4 and 8, written while every ring is backlogged. After eight dispatches are skipped at each start, 210 dispatches per weight set are counted. Each ring's share must lie within 5 points of its weight over the sum of the weights, no ring may take more dispatches in a row than its weight, and no ring may run out of announced descriptors.
+   * - ``weight_shares_long_jobs``
+     - The same with 1,024-token jobs and a backlog of 10 per ring. Every ring is aborted after the second window. This case runs in ``make regress`` only.
+   * - ``round_robin_turns``
+     - With descriptor reads answered after one cycle, every ring is paused and its heads are read ahead, PAUSE is cleared with CTRL.ENABLE clear, and ENABLE is set in one write. With weights 2, 3, 3 and 1 and 4, 1, 4 and 4 jobs, the first eight dispatches after reset must come from rings 0, 0, 1, 2, 2, 2, 3 and 0. Then ring 0 holds a descriptor with qtok 0, a job, a descriptor whose read returns SLVERR and a job, and ring 1 holds four jobs, both with weight 2. Ring 0 must dispatch one job per turn, because its rejected and unreadable heads take a dispatch of their turn.
+   * - ``abort_with_descriptors_read_ahead``
+     - A paused ring with six jobs, at most three of them read ahead, is aborted, and every job must complete aborted without a Q read while jobs announced after the abort wait for PAUSE. A ring with jobs dispatched on held pages and up to three more read ahead is aborted, and an abort is written with ENABLE clear over descriptors read ahead before ENABLE was cleared and descriptors announced after it. HEAD must then point past the recorded tail.
+   * - ``drain_with_descriptors_read_ahead``
+     - A drain is requested behind a head job whose KV reads are held, and five jobs are announced after it. DRAINED must follow the records of the three jobs up to the recorded tail, the ring must be left paused, and none of the five may read its Q before PAUSE is cleared, although they may be read ahead.
+   * - ``pause_and_enable_hold_read_ahead``
+     - A paused ring must read between one and three of its six descriptors ahead, keep HEAD at the first of them and dispatch none. With CTRL.ENABLE clear no descriptor read may start later than four cycles after the write, and nothing may dispatch. After ENABLE is set, dispatch must follow ring order. HEAD must move past a dispatched job whose KV reads are held, before its record, and STATUS.EMPTY must follow HEAD and TAIL.
+   * - ``descriptor_read_error_among_others``
+     - The third of five descriptors answers its read with SLVERR, once with the five announced together and once one at a time. It must complete with tag 0 and bus error and without a Q read, the other four must complete with success in ring order, and HEAD must end at TAIL.
+   * - ``reads_below_tail_once``
+     - Rings of 2, 4, 8 and 16 entries get one to three descriptors per doorbell until every ring has wrapped, sometimes with a repeated doorbell, with reads answered after one cycle so that a read beyond TAIL would show at once.
+   * - ``base_and_size_change_on_empty_ring``
+     - An empty ring is moved to a new BASE with 8 entries while HEAD is 3, and then to 4 entries while HEAD is 5. STATUS.EMPTY must stay set, the next descriptor must be read at the new BASE at HEAD mod 2^SIZE, and nothing may be read at the old BASE.
+   * - ``generation_checked_at_dispatch``
+     - Two descriptors are read ahead on a paused ring, and the slot is committed before PAUSE is cleared. The one that names the old generation must complete with stale slot, and the one that names the new generation with success.
+   * - ``pause_and_drain_together``
+     - PAUSE and DRAIN are written in one write and in two consecutive writes in either order, on a paused and on a running ring. With PAUSE set, nothing may dispatch, HEAD may not move and DRAINED may not rise. Every drain must end with PAUSE set and the job announced after it not started.
+   * - ``drain_end_against_pause_write``
+     - A write that clears PAUSE is swept over 14 cycles across the end of a drain, and at least one write must end at the edge that ends the drain. A write that ends at that edge or before it must leave PAUSE set. Either outcome is accepted one edge later.
+
+The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the number read ahead can be counted from the bus log. The rule that a completed descriptor counts as one dispatch is checked for rejected and unreadable descriptors, not for aborted ones, because an abort completes every descriptor up to its tail.
+
+The long-job share case simulates about two million cycles on the default build, so it is collected only when ``SK_REGRESS_SEEDS`` is set, as ``test_read_ahead_regress[BUILD-weight_shares_long_jobs]`` with a wall-clock limit of four hours. On the smallest build the jobs have D=64, which the build allows.
+
 Fences under load
 ~~~~~~~~~~~~~~~~~
 

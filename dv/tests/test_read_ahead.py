@@ -70,7 +70,7 @@ SHORT_FEED_GAP = 64
 LONG_FEED_GAP = 1024
 REPORT_EVERY = 30
 
-# The long-job share case simulates about two million cycles on the default build
+# Keep the long-job share case out of make test, because it simulates about two million cycles on the default build
 REGRESS_ONLY = ("weight_shares_long_jobs",)
 REGRESS_TIMEOUT = 4 * 3600
 
@@ -515,7 +515,7 @@ async def round_robin_turns(dut):
     case = await start_case(dut, 412, read_config=FAST_READS)
     env, bench = case.env, case.bench
 
-    # First turns after reset, every ring with a head ready
+    # Take the first turns after reset with a head ready on every ring
     for queue in range(RING_COUNT):
         await env.apb.write(ring_register(queue, RING_WEIGHT), TURN_WEIGHTS[queue])
         await case.control(queue, RING_CTRL_PAUSE)
@@ -527,7 +527,7 @@ async def round_robin_turns(dut):
     if first != TURN_ORDER:
         case.problems.append(f"first dispatches after reset from rings {first}, expected {TURN_ORDER}")
 
-    # Rejected and unreadable heads take one dispatch of their ring's turn
+    # Give ring 0 a rejected and an unreadable head, each of which takes one dispatch of its turn
     for queue in (0, 1):
         await env.apb.write(ring_register(queue, RING_WEIGHT), SKIP_WEIGHT)
         await case.control(queue, RING_CTRL_PAUSE)
