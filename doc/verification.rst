@@ -478,7 +478,7 @@ Descriptor read-ahead cases
    * - ``pause_and_drain_together``
      - PAUSE and DRAIN are written in one write and in two consecutive writes in either order, on a paused and on a running ring. With PAUSE set, nothing may dispatch, HEAD may not move and DRAINED may not rise. Every drain must end with PAUSE set and the job announced after it not started.
    * - ``drain_end_against_pause_write``
-     - A write that clears PAUSE is swept over 14 cycles across the end of a drain, and at least one write must end at the edge that ends the drain. A write that ends at that edge or before it must leave PAUSE set. Either outcome is accepted one edge later.
+     - A write that clears PAUSE is swept over 14 cycles across the end of a drain, taken as the edge at which irq (DRAINED only) rises, and writes must end 0, 1 and 2 edges after it. A write that ends before that edge, at it or one edge later must leave PAUSE set, and a later one must clear it. STATUS is then read back to back across eight more drain ends, starting 0 to 7 cycles after the record's response. No read may show DRAINING and PAUSED both clear or both set, a read with DRAINING clear must return while irq is high, and a read with DRAINING set may not return later than one edge after irq rose.
 
 The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the number read ahead can be counted from the bus log. The rule that a completed descriptor counts as one dispatch is checked for rejected and unreadable descriptors, not for aborted ones, because an abort completes every descriptor up to its tail.
 
@@ -521,7 +521,7 @@ Where a rule is stated at a clock edge, the case drives the APB write on the pin
    * - \
      - ``pause_and_drain_together``, ``drain_end_against_pause_write``
      - ``test_read_ahead.py``
-     - The same orders with register writes back to back, and a write that clears PAUSE swept over 14 edges around the end of a drain. PAUSE must read 1 when the write ends at or before the edge that raises DRAINED.
+     - The same orders with register writes back to back, and a write that clears PAUSE swept over 14 edges around the end of a drain. PAUSE must read 1 when the write ends before the edge that raises DRAINED, at it or one edge later.
    * - Commit edge: a commit takes effect at the edge that ends its APB transfer, and a dispatch at that edge or earlier uses the old generation. DISPATCH_TO_Q = 9 (Registers, configuration slots)
      - ``commit_edge``
      - ``test_dispatch_rules.py``

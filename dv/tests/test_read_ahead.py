@@ -34,6 +34,7 @@ from sk_tb.host import (
     RING_CTRL_PAUSE,
     RING_HEAD,
     RING_SIZE,
+    RING_STATUS,
     RING_STATUS_ABORTING,
     RING_STATUS_DRAINING,
     RING_STATUS_EMPTY,
@@ -56,6 +57,7 @@ QUIET_CYCLES = 800
 HOLD_CYCLES = 1200
 ENABLE_SLACK = 4
 DRAIN_END_SWEEP = 14
+STATUS_PHASES = 8
 
 # Weighted round-robin
 FIRST_WEIGHTS = (3, 1, 1, 1)
@@ -995,22 +997,26 @@ async def pause_and_drain_together(dut):
 
 
 class EdgeWatch:
-    """Edges at which CTRL writes of one ring end and at which irq is first seen high, counted on the pins.
+    """Edges at which CTRL writes of one ring end, STATUS reads return and irq is first seen high, counted on the pins.
 
     Values sampled in the read-only phase after edge n were driven after edge n, so a transfer
     seen complete there ends at edge n + 1, and irq seen high there was raised at edge n or earlier.
+    Read data seen there shows the registers after edge n - 1 or edge n, the first edges that can sample the address.
     """
 
     def __init__(self, dut, queue):
         self.dut = dut
         self.address = ring_register(queue, RING_CTRL)
+        self.status_address = ring_register(queue, RING_STATUS)
         self.edge = 0
         self.writes = []
+        self.reads = []
         self.irq_edge = None
         self.task = cocotb.start_soon(self.run())
 
     def arm(self):
         self.writes = []
+        self.reads = []
         self.irq_edge = None
 
     async def run(self):
@@ -1019,14 +1025,36 @@ class EdgeWatch:
             await RisingEdge(dut.clk)
             await ReadOnly()
             self.edge += 1
-            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value) and int(dut.apb_pwrite.value):
-                if int(dut.apb_paddr.value) == self.address:
+            irq = bool(int(dut.irq.value))
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value):
+                address = int(dut.apb_paddr.value)
+                if int(dut.apb_pwrite.value) and address == self.address:
                     self.writes.append((self.edge + 1, int(dut.apb_pwdata.value)))
-            if self.irq_edge is None and int(dut.irq.value):
+                elif not int(dut.apb_pwrite.value) and address == self.status_address:
+                    self.reads.append((self.edge, int(dut.apb_prdata.value), irq))
+            if self.irq_edge is None and irq:
                 self.irq_edge = self.edge
 
     def stop(self):
         self.task.cancel()
+
+
+def check_drain_end_reads(case, watch, what):
+    """DRAINING, PAUSED and DRAINED change at one edge, as seen by STATUS reads and irq; return 1 when DRAINING was seen to clear."""
+    irq_edge = watch.irq_edge if watch.irq_edge is not None else 1 << 62
+    values = []
+    for edge, value, irq in watch.reads:
+        draining = bool(value & RING_STATUS_DRAINING)
+        paused = bool(value & RING_STATUS_PAUSED)
+        values.append(f"{edge}:0x{value:x}")
+        if draining == paused:
+            case.problems.append(f"{what}: STATUS 0x{value:x} returned at edge {edge}, DRAINING and PAUSED change at different edges")
+        if not draining and not irq:
+            case.problems.append(f"{what}: STATUS 0x{value:x} returned at edge {edge} with DRAINING clear, but DRAINED raised only at edge {irq_edge}")
+        if draining and irq_edge <= edge - 1:
+            case.problems.append(f"{what}: STATUS 0x{value:x} returned at edge {edge} with DRAINING set, but DRAINED raised at edge {irq_edge}")
+    say(case.bench, f"{what}: DRAINED at edge {irq_edge}, STATUS reads {' '.join(values)}")
+    return int(any(value & RING_STATUS_DRAINING for _, value, _ in watch.reads) and not watch.reads[-1][1] & RING_STATUS_DRAINING)
 
 
 @cocotb.test()
@@ -1060,8 +1088,8 @@ async def drain_end_against_pause_write(dut):
         outcomes.append(offset)
         say(bench, f"drain end sweep {delay}: PAUSE cleared at edge {cleared}, DRAINED at edge {watch.irq_edge}, CTRL 0x{control:x} after")
 
-        # Accept either outcome one edge after DRAINED shows, because the edge at which a CTRL write takes effect is not given
-        wanted = offset <= 0 if offset != 1 else bool(control & RING_CTRL_PAUSE)
+        # Keep PAUSE for a write that ends at the drain's end or one edge later
+        wanted = offset <= 1
         if bool(control & RING_CTRL_PAUSE) != wanted:
             case.problems.append(f"CTRL 0x{control:x} after a PAUSE-clearing write ended {cleared - watch.irq_edge} edges after the drain ended, expected PAUSE {int(wanted)}")
 
@@ -1069,10 +1097,36 @@ async def drain_end_against_pause_write(dut):
         await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + queue))
         await case.control(queue, 0)
         await service_until(bench, lambda: job.record is not None, what=f"drain end sweep {delay}: the record")
-    watch.stop()
     say(bench, f"PAUSE-clearing writes ended at {sorted(set(outcomes))} edges from the end of the drain")
-    if 0 not in outcomes:
-        case.problems.append(f"no PAUSE-clearing write ended at the edge that ended the drain (offsets {sorted(set(outcomes))}), so the same-cycle rule was not reached")
+    missed = [offset for offset in (0, 1, 2) if offset not in outcomes]
+    if missed:
+        case.problems.append(f"no PAUSE-clearing write ended {missed} edges after the drain ended (offsets {sorted(set(outcomes))}), so the edges of the rule were not all reached")
+
+    # Poll STATUS across the end of a drain, starting at each phase of an APB read
+    crossed = 0
+    for phase in range(STATUS_PHASES):
+        env.mem.hold_writes({RECORD_WRITE_ID}, data=False, responses=True)
+        mark = len(env.mem.w.log)
+        job = (await case.jobs(queue, 1, f"STATUS poll {phase}: job"))[0]
+        await case.control(queue, RING_CTRL_DRAIN)
+        await poll_until(bench, lambda: any(txn.id == RECORD_WRITE_ID and txn.first_cycle is not None for txn in env.mem.w.log[mark:]), what="the record write with its response held")
+        await env.cycles(HOLD_CYCLES // 4)
+        watch.arm()
+        env.mem.release_writes()
+        await env.cycles(phase)
+        while await env.apb.read(ring_register(queue, RING_STATUS)) & RING_STATUS_DRAINING:
+            pass
+        await env.apb.read(ring_register(queue, RING_STATUS))
+        crossed += check_drain_end_reads(case, watch, f"STATUS poll {phase}")
+
+        # Resume for the next step
+        await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + queue))
+        await case.control(queue, 0)
+        await service_until(bench, lambda: job.record is not None, what=f"STATUS poll {phase}: the record")
+    watch.stop()
+    say(bench, f"{crossed} of {STATUS_PHASES} STATUS polls saw DRAINING set and then clear")
+    if not crossed:
+        case.problems.append("no STATUS poll saw DRAINING set before the end of the drain")
     await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR | (0xF << IRQ_DRAINED_SHIFT))
     await case.finish("drain end against a PAUSE write")
 
