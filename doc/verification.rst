@@ -478,11 +478,101 @@ Descriptor read-ahead cases
    * - ``pause_and_drain_together``
      - PAUSE and DRAIN are written in one write and in two consecutive writes in either order, on a paused and on a running ring. With PAUSE set, nothing may dispatch, HEAD may not move and DRAINED may not rise. Every drain must end with PAUSE set and the job announced after it not started.
    * - ``drain_end_against_pause_write``
-     - A write that clears PAUSE is swept over 14 cycles across the end of a drain, taken as the edge at which irq (DRAINED only) rises, and writes must end 0, 1 and 2 edges after it. A write that ends before that edge, at it or one edge later must leave PAUSE set, and a later one must clear it. STATUS is then read back to back across eight more drain ends, starting 0 to 7 cycles after the record's response. No read may show DRAINING and PAUSED both clear or both set, a read with DRAINING clear must return while irq is high, and a read with DRAINING set may not return later than one edge after irq rose.
+     - A write that clears PAUSE is swept over 14 cycles across the end of a drain, taken as the edge at which irq (DRAINED only) rises, and writes must end 0, 1 and 2 edges after it. A write that ends before that edge, at it or one edge later must leave PAUSE set, and a later one must clear it. STATUS is then read back to back across eight more drain ends, starting 0 to 7 cycles after the record's response. No read may show DRAINING and PAUSED both clear or both set, a read with DRAINING clear must return while irq is high, and a read with DRAINING set must begin its access phase before irq rises.
 
 The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the number read ahead can be counted from the bus log. The rule that a completed descriptor counts as one dispatch is checked for rejected and unreadable descriptors, not for aborted ones, because an abort completes every descriptor up to its tail.
 
 The long-job share case simulates about two million cycles on the default build, so it is collected only when ``SK_REGRESS_SEEDS`` is set, as ``test_read_ahead_regress[BUILD-weight_shares_long_jobs]`` with a wall-clock limit of four hours. On the smallest build the jobs have D=64, which the build allows.
+
+``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k small- -n 1`` passed 11 of the 12 items of ``make test`` on the smallest build on 2026-12-21, and ``-k default-`` with ``-n 2`` passed the same 11 on the default build. ``drain_end_against_pause_write`` failed on both builds and is a known issue. In the second STATUS poll, a read that returned at the edge at which irq rose showed 0x8, so DRAINING had cleared one edge before PAUSE was set and DRAINED was raised. The writes of the PAUSE sweep ended 1 edge before to 12 edges after the drain end, and each one left PAUSE as required. The run times below are from ``pytest --durations``, on an 8-core machine shared with other simulations and a synthesis run (load average 4 to 9).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Default build
+     - Smallest build
+   * - ``weight_shares_single_page``
+     - 98 s
+     - 70 s
+   * - ``weight_shares_long_jobs`` (``make regress``)
+     - not run
+     - 1,620 s
+   * - ``round_robin_turns``
+     - 6 s
+     - 5 s
+   * - ``abort_with_descriptors_read_ahead``
+     - 167 s
+     - 7 s
+   * - ``drain_with_descriptors_read_ahead``
+     - 5 s
+     - 4 s
+   * - ``pause_and_enable_hold_read_ahead``
+     - 6 s
+     - 5 s
+   * - ``descriptor_read_error_among_others``
+     - 4 s
+     - 3 s
+   * - ``reads_below_tail_once``
+     - 6 s
+     - 6 s
+   * - ``base_and_size_change_on_empty_ring``
+     - 7 s
+     - 5 s
+   * - ``generation_checked_at_dispatch``
+     - 3 s
+     - 3 s
+   * - ``pause_and_drain_together``
+     - 13 s
+     - 8 s
+   * - ``drain_end_against_pause_write``
+     - 29 s, failed
+     - 15 s, failed
+
+Every share measured equals the weight over the sum of the weights, and the dispatch order repeats one round of the weights (for example 012300 for weights 3, 1, 1 and 1). No ring took more dispatches in a row than its weight, and no ring ran out of announced descriptors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Jobs
+     - Build
+     - Weights
+     - Dispatches per ring in 210
+     - Shares
+   * - 16 tokens
+     - default
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 16 tokens
+     - default
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+   * - 16 tokens
+     - smallest
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 16 tokens
+     - smallest
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+   * - 1,024 tokens
+     - smallest
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 1,024 tokens
+     - smallest
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+
+The 16-token shares come from the ``make test`` runs above. The 1,024-token shares come from ``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k small-weight_shares_long -n 1`` with ``SK_SIM_TIMEOUT=5400``, which simulated 7.1 million cycles before the abort. That run took the case from ``make test`` before it moved to ``make regress``, with the same stimulus and window. The long-job case has not been run on the default build.
+
+``weights_rewritten_while_busy`` passed on both builds (12 s default, 9 s smallest) and ``weighted_rings`` of ``test_queues.py`` passed on both (169 s default, 14 s smallest). The weights case dispatched 012300 before the rewrite and 3333012233330122 after it on the smallest build.
 
 Dispatch rule cases
 ~~~~~~~~~~~~~~~~~~~
