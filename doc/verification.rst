@@ -448,7 +448,7 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
 Descriptor read-ahead cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/tests/test_read_ahead.py`` checks the read-ahead, HEAD, pause, drain and weighted round-robin rules of the interface specification (Descriptor rings) at the ports of ``sk_top``. Every job is compared with the model and must complete exactly once, and JOBS_DONE must equal the number of descriptors announced. At the end of every case the bus log must show each announced descriptor read exactly once, after its doorbell and in ring order, and no read of a ring slot that was not announced. Dispatch is taken from the first Q read of each job, because Q reads leave in dispatch order on the control read ID.
+``dv/tests/test_read_ahead.py`` checks the read-ahead, HEAD, pause, drain and weighted round-robin rules of the interface specification (Descriptor rings) at the ports of ``sk_top``. Every job is compared with the model and must complete exactly once, and JOBS_DONE must equal the number of descriptors announced. At the end of every case the bus log must show each announced descriptor read exactly once, after its doorbell and in ring order, and no read of a ring slot that was not announced. Dispatch is taken from the first Q read of each job on the control read ID. This assumes that Q reads are issued in dispatch order, which the specification states only for an idle engine (DISPATCH_TO_Q).
 
 .. list-table::
    :header-rows: 1
@@ -479,6 +479,8 @@ Descriptor read-ahead cases
      - PAUSE and DRAIN are written in one write and in two consecutive writes in either order, on a paused and on a running ring. With PAUSE set, nothing may dispatch, HEAD may not move and DRAINED may not rise. Every drain must end with PAUSE set and the job announced after it not started.
    * - ``drain_end_against_pause_write``
      - A write that clears PAUSE is swept over 14 cycles across the end of a drain, taken as the edge at which irq (DRAINED only) rises, and writes must end 0, 1 and 2 edges after it. A write that ends before that edge, at it or one edge later must leave PAUSE set, and a later one must clear it. STATUS is then read back to back across eight more drain ends, starting 0 to 7 cycles after the record's response. No read may show DRAINING and PAUSED both clear or both set, a read with DRAINING clear must return while irq is high, and a read with DRAINING set must begin its access phase before irq rises.
+
+The specification does not give the number of dispatches over which a share is taken. The cases count 210, because in a window shorter than about 160 dispatches the partial last round of a ring with weight 8 can move its share by more than 5 points. ``round_robin_turns`` compares only the first eight dispatches with a fixed order, because the specification does not say whether a ring keeps its turn while the job table is full.
 
 The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the number read ahead can be counted from the bus log. The rule that a completed descriptor counts as one dispatch is checked for rejected and unreadable descriptors, not for aborted ones, because an abort completes every descriptor up to its tail.
 
