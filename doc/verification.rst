@@ -441,11 +441,140 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - ``abort_with_copy_compress_and_invalidate``
      - A copy, a compress, an invalidate, a second copy and an attention job wait behind an append whose B responses are held, and then behind a copy whose reads are held. The ring is paused, HEAD is read and the ring is aborted. A dispatched command must complete with its own status and its data must match the model, and a queued one must complete aborted without a copy read or write.
    * - ``weights_rewritten_while_busy``
-     - Every ring holds 24 jobs with weights 3, 1, 1 and 1, which are rewritten to 1, 0, 2 and 4 once 24 jobs have read their Q. The dispatch order is taken from the Q reads. Over two rounds before the rewrite (after six warm-up dispatches), and two rounds that start 12 dispatches after it, each ring's count must lie between one round less and one round more than its weight allows, and no ring may take more dispatches in a row than its weight. Every ring is then aborted, and a job that had not read its Q must complete aborted without an output write.
-
-The engine reads one descriptor ahead per ring, so with short jobs a ring often has no dispatchable head when its turn comes back, and the order falls back to plain round-robin. The weights case therefore slows its jobs, with 64 tokens at LANES=512 (32 at LANES=64) and read data offered in half of the cycles, so that a ring's next descriptor arrives before its next turn.
+     - Every ring holds 32 single-page jobs (D=64, G=8) at the default memory timing, with weights 3, 1, 1 and 1, which are rewritten to 1, 0, 2 and 4 once 24 jobs have read their Q. The dispatch order is taken from the Q reads. Over two rounds before the rewrite (after six warm-up dispatches), and two rounds that start 12 dispatches after it, each ring's count must lie between one round less and one round more than its weight allows, and no ring may take more dispatches in a row than its weight. Every ring is then aborted, and a job that had not read its Q must complete aborted without an output write.
 
 ``python3 -m pytest -q dv/tests/test_ring_control.py -n 2`` passed all 34 items (17 cases on both shipped builds) on 5bb5161 on 2026-12-21, in 742 s of wall time on an 8-core machine shared with other runs (load average 17 to 18). The default build simulated 259,000 cycles in 904 s of item time and the smallest build 379,000 cycles in 317 s, so the item times are not comparable with ``dv/durations.txt``. In every abort the engine completed a job without output writes as aborted, and a job whose writes had all returned with its own status. It completed the jobs caught with output writes in flight as aborted.
+
+Descriptor read-ahead cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_read_ahead.py`` checks the read-ahead, HEAD, pause, drain and weighted round-robin rules of the interface specification (Descriptor rings) at the ports of ``sk_top``. Every job is compared with the model and must complete exactly once, and JOBS_DONE must equal the number of descriptors announced. At the end of every case the bus log must show each announced descriptor read exactly once, after its doorbell and in ring order, and no read of a ring slot that was not announced. Dispatch is taken from the first Q read of each job on the control read ID. This assumes that Q reads are issued in dispatch order, which the specification states only for an idle engine (DISPATCH_TO_Q).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``weight_shares_single_page``
+     - Every ring of 64 entries is kept at 24 announced BF16 decode jobs of one 16-token page (D=128, G=8) with 180-cycle read latency and reordering across IDs. The weights are 3, 1, 1 and 1, and then 1, 2, 4 and 8, written while every ring is backlogged. After eight dispatches are skipped at each start, 210 dispatches per weight set are counted. Each ring's share must lie within 5 points of its weight over the sum of the weights, no ring may take more dispatches in a row than its weight, and no ring may run out of announced descriptors.
+   * - ``weight_shares_long_jobs``
+     - The same with 1,024-token jobs and a backlog of 10 per ring. Every ring is aborted after the second window. This case runs in ``make regress`` only.
+   * - ``round_robin_turns``
+     - With descriptor reads answered after one cycle, every ring is paused and its heads are read ahead, PAUSE is cleared with CTRL.ENABLE clear, and ENABLE is set in one write. With weights 2, 3, 3 and 1 and 4, 1, 4 and 4 jobs, the first eight dispatches after reset must come from rings 0, 0, 1, 2, 2, 2, 3 and 0. Then ring 0 holds a descriptor with qtok 0, a job, a descriptor whose read returns SLVERR and a job, and ring 1 holds four jobs, both with weight 2. Ring 0 must dispatch one job per turn, because its rejected and unreadable heads take a dispatch of their turn.
+   * - ``abort_with_descriptors_read_ahead``
+     - A paused ring with six jobs, at most three of them read ahead, is aborted, and every job must complete aborted without a Q read while jobs announced after the abort wait for PAUSE. A ring with jobs dispatched on held pages and up to three more read ahead is aborted, and an abort is written with ENABLE clear over descriptors read ahead before ENABLE was cleared and descriptors announced after it. HEAD must then point past the recorded tail.
+   * - ``drain_with_descriptors_read_ahead``
+     - A drain is requested behind a head job whose KV reads are held, and five jobs are announced after it. DRAINED must follow the records of the three jobs up to the recorded tail, the ring must be left paused, and none of the five may read its Q before PAUSE is cleared, although they may be read ahead.
+   * - ``pause_and_enable_hold_read_ahead``
+     - A paused ring must read between one and three of its six descriptors ahead, keep HEAD at the first of them and dispatch none. With CTRL.ENABLE clear no descriptor read may start later than four cycles after the write, and nothing may dispatch. After ENABLE is set, dispatch must follow ring order. HEAD must move past a dispatched job whose KV reads are held, before its record, and STATUS.EMPTY must follow HEAD and TAIL.
+   * - ``descriptor_read_error_among_others``
+     - The third of five descriptors answers its read with SLVERR, once with the five announced together and once one at a time. It must complete with tag 0 and bus error and without a Q read, the other four must complete with success in ring order, and HEAD must end at TAIL.
+   * - ``reads_below_tail_once``
+     - Rings of 2, 4, 8 and 16 entries get one to three descriptors per doorbell until every ring has wrapped, sometimes with a repeated doorbell, with reads answered after one cycle so that a read beyond TAIL would show at once.
+   * - ``base_and_size_change_on_empty_ring``
+     - An empty ring is moved to a new BASE with 8 entries while HEAD is 3, and then to 4 entries while HEAD is 5. STATUS.EMPTY must stay set, the next descriptor must be read at the new BASE at HEAD mod 2^SIZE, and nothing may be read at the old BASE.
+   * - ``generation_checked_at_dispatch``
+     - Two descriptors are read ahead on a paused ring, and the slot is committed before PAUSE is cleared. The one that names the old generation must complete with stale slot, and the one that names the new generation with success.
+   * - ``pause_and_drain_together``
+     - PAUSE and DRAIN are written in one write and in two consecutive writes in either order, on a paused and on a running ring. With PAUSE set, nothing may dispatch, HEAD may not move and DRAINED may not rise. Every drain must end with PAUSE set and the job announced after it not started.
+   * - ``drain_end_against_pause_write``
+     - A write that clears PAUSE is swept over 14 cycles across the end of a drain, taken as the edge at which irq (DRAINED only) rises, and writes must end 0, 1 and 2 edges after it. A write that ends before that edge, at it or one edge later must leave PAUSE set, and a later one must clear it. STATUS is then read back to back across eight more drain ends, starting 0 to 7 cycles after the record's response. No read may show DRAINING and PAUSED both clear or both set, a read with DRAINING clear must return while irq is high, and a read with DRAINING set must begin its access phase before irq rises.
+
+The specification does not give the number of dispatches over which a share is taken. The cases count 210, because in a window shorter than about 160 dispatches the partial last round of a ring with weight 8 can move its share by more than 5 points. ``round_robin_turns`` compares only the first eight dispatches with a fixed order, because the specification does not say whether a ring keeps its turn while the job table is full.
+
+The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the number read ahead can be counted from the bus log. The rule that a completed descriptor counts as one dispatch is checked for rejected and unreadable descriptors, not for aborted ones, because an abort completes every descriptor up to its tail.
+
+The long-job share case simulates about two million cycles on the default build, so it is collected only when ``SK_REGRESS_SEEDS`` is set, as ``test_read_ahead_regress[BUILD-weight_shares_long_jobs]`` with a wall-clock limit of four hours. On the smallest build the jobs have D=64, which the build allows.
+
+``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k small- -n 1`` passed 10 of the 11 items that ``make test`` collects on the smallest build, on 7e0e58e on 2026-12-21, and ``-k default-`` with ``-n 2`` passed the same 10 on the default build. ``drain_end_against_pause_write`` failed on both builds and is a known issue. In the second STATUS poll, a read that returned at the edge at which irq rose showed 0x8, so DRAINING had cleared one edge before PAUSE was set and DRAINED was raised. The writes of the PAUSE sweep ended 1 edge before to 12 edges after the drain end, and each one left PAUSE as required. The run times below are from ``pytest --durations``, on an 8-core machine shared with other simulations and a synthesis run (load average 4 to 9).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Default build
+     - Smallest build
+   * - ``weight_shares_single_page``
+     - 98 s
+     - 70 s
+   * - ``weight_shares_long_jobs`` (``make regress``)
+     - not run
+     - 1,620 s
+   * - ``round_robin_turns``
+     - 6 s
+     - 5 s
+   * - ``abort_with_descriptors_read_ahead``
+     - 167 s
+     - 7 s
+   * - ``drain_with_descriptors_read_ahead``
+     - 5 s
+     - 4 s
+   * - ``pause_and_enable_hold_read_ahead``
+     - 6 s
+     - 5 s
+   * - ``descriptor_read_error_among_others``
+     - 4 s
+     - 3 s
+   * - ``reads_below_tail_once``
+     - 6 s
+     - 6 s
+   * - ``base_and_size_change_on_empty_ring``
+     - 7 s
+     - 5 s
+   * - ``generation_checked_at_dispatch``
+     - 3 s
+     - 3 s
+   * - ``pause_and_drain_together``
+     - 13 s
+     - 8 s
+   * - ``drain_end_against_pause_write``
+     - 29 s, failed
+     - 15 s, failed
+
+Every share measured equals the weight over the sum of the weights, and the dispatch order repeats one round of the weights (for example 012300 for weights 3, 1, 1 and 1). No ring took more dispatches in a row than its weight, and no ring ran out of announced descriptors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Jobs
+     - Build
+     - Weights
+     - Dispatches per ring in 210
+     - Shares
+   * - 16 tokens
+     - default
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 16 tokens
+     - default
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+   * - 16 tokens
+     - smallest
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 16 tokens
+     - smallest
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+   * - 1,024 tokens
+     - smallest
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 1,024 tokens
+     - smallest
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+
+The 16-token shares come from the ``make test`` runs above. The 1,024-token shares come from ``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k small-weight_shares_long -n 1`` with ``SK_SIM_TIMEOUT=5400``, which simulated 7.1 million cycles before the abort. That run took the case from ``make test`` before it moved to ``make regress``, with the same stimulus and window. The long-job case has not been run on the default build.
+
+``weights_rewritten_while_busy`` passed on both builds (12 s default, 9 s smallest) and ``weighted_rings`` of ``test_queues.py`` passed on both (169 s default, 14 s smallest). The weights case dispatched 012300 before the rewrite and 3333012233330122 after it on the smallest build.
 
 Dispatch rule cases
 ~~~~~~~~~~~~~~~~~~~
@@ -484,7 +613,7 @@ Where a rule is stated at a clock edge, the case drives the APB write on the pin
    * - \
      - ``pause_and_drain_together``, ``drain_end_against_pause_write``
      - ``test_read_ahead.py``
-     - The same orders with register writes back to back, and a write that clears PAUSE swept over 14 edges around the end of a drain. PAUSE must read 1 when the write ends at or before the edge that raises DRAINED.
+     - The same orders with register writes back to back, and a write that clears PAUSE swept over 14 edges around the end of a drain. PAUSE must read 1 when the write ends before the edge that raises DRAINED, at it or one edge later.
    * - Commit edge: a commit takes effect at the edge that ends its APB transfer, and a dispatch at that edge or earlier uses the old generation. DISPATCH_TO_Q = 9 (Registers, configuration slots)
      - ``commit_edge``
      - ``test_dispatch_rules.py``
