@@ -387,18 +387,18 @@ Ring control cases
 
 ``dv/tests/test_ring_control.py`` pauses, drains and aborts a ring while the job at its head is in each step of its life, and checks what the interface specification gives for that step (Descriptor rings, Failed and aborted jobs, Ordering). Most cases are built from rounds. In a round a head job and a job behind it are announced on one ring and bystanders on the others, the head job is held in one step by the memory model, the control is written, and the hold is released 300 cycles later. A job announced after the control is checked too.
 
-Every job is compared with the model, and the case fails on a second record, on a JOBS_DONE count that differs from the descriptors announced, on ERR_INFO and ERR_TAG that do not name the last failing record in ring order, and on a ring that is not empty or still reads DRAINING or ABORTING at the end. The status an abort must give is taken from the bus log after the run, from the step the job was in at the abort:
+Every job is compared with the model, and the case fails on a second record, on a JOBS_DONE count that differs from the descriptors announced, on ERR_INFO and ERR_TAG that do not name the last failing record in ring order, and on a ring that is not empty or still reads DRAINING or ABORTING at the end. The status an abort must give is taken from the bus log after the run. The abort takes effect at the clock edge that ends its APB write, and the distance to the job's last write response is counted in edges from that response's B handshake to this edge. The last write response is that of the job's outputs, LSE and new rows, all of which must have been issued:
 
 .. list-table::
    :header-rows: 1
 
-   * - Step at the abort
+   * - Job at the abort
      - Required status
-   * - No output write offered within 16 cycles of the abort
+   * - A write not yet issued, or issued and not yet answered
      - aborted
-   * - Every output line written and every write response back, or the record offered to the write port
+   * - Last write response 16 or more edges before the abort, or the record offered to the write port before it
      - the job's own status
-   * - Output writes in flight
+   * - Last write response 0 to 15 edges before the abort
      - either
 
 An aborted job must issue no transfer more than 16 cycles after the abort and none after its record, and its record must follow the last response of its KV reads, new-row reads, output writes and append writes. A pause must keep HEAD and every job not yet dispatched where they are. A drain must raise DRAINED only when every job announced before it has its record in the completion ring, and it must leave the ring paused with the job announced after it not started.
@@ -674,7 +674,7 @@ On the RTL of 66ac9bf two cases stopped on checker assertions, and both were fau
 Cross cases
 ~~~~~~~~~~~
 
-``dv/tests/test_cross_cases.py`` combines ring control, slot commits, decode errors and bus errors at the top level, where the earlier cases took them one at a time. Every job is compared with the model, and every descriptor must complete exactly once with the status that the specification gives for the stimulus. Every case runs on both builds.
+``dv/tests/test_cross_cases.py`` combines ring control, slot commits, decode errors and bus errors at the top level, where the earlier cases took them one at a time. Every job is compared with the model, and every descriptor must complete exactly once with the status that the specification gives for the stimulus. A dispatched attention job of an aborted ring follows the rule of the ring control cases above, unless it fails on its own, in which case it may complete with its own status. Every case runs on both builds.
 
 .. list-table::
    :header-rows: 1

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, KV_READ_IDS, POISON, RECORD_WRITE_ID, Bench
+from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, KV_READ_IDS, OUTPUT_WRITE_ID, POISON, RECORD_WRITE_ID, Bench
 from sk_tb.env import TopEnv
 from sk_tb.host import (
     DESCRIPTOR_BYTES,
@@ -129,6 +129,41 @@ def record_write(bench, job):
     writes = [txn for txn in bench.env.mem.w.transactions(address, address + RECORD_BYTES, ids={RECORD_WRITE_ID}) if txn.done_cycle is not None and txn.done_cycle <= seen]
     assert writes, f"{job.label}: no record write to 0x{address:x} in the bus log"
     return max(writes, key=lambda txn: txn.done_cycle)
+
+
+# Abort status
+
+JOB_WRITE_IDS = {"output": OUTPUT_WRITE_ID, "lse": OUTPUT_WRITE_ID, "append": APPEND_WRITE_ID}
+
+
+def job_writes(bench, job):
+    """Output, LSE and append bursts that carry the model's writes of a job, issued from its doorbell on."""
+    found = []
+    for write in job.result.writes:
+        if write.kind in JOB_WRITE_IDS:
+            found += [txn for txn in bench.writes_of(write.address, write.length, ids={JOB_WRITE_IDS[write.kind]}) if txn.issue_cycle >= job.submitted and txn not in found]
+    return found
+
+
+def abort_statuses(bench, job, edge, writes=None):
+    """Statuses the model allows for a job whose ring was aborted, and the edges from its last write response to the abort.
+
+    edge is env.cycle read as soon as the APB write of the abort returns, which
+    is the number of the edge that ended the transfer. A B handshake logged at
+    done_cycle takes effect at edge done_cycle + 1 on the same count. The
+    distance is None when a write of the model's outputs, LSE or new rows was
+    not issued or not answered by that edge.
+    """
+    writes = job_writes(bench, job) if writes is None else writes
+    wanted = set()
+    for write in job.result.writes:
+        if write.kind in JOB_WRITE_IDS:
+            wanted |= set(range(write.address // LINE_BYTES, -(-write.end // LINE_BYTES)))
+    issued = {txn.addr // LINE_BYTES + beat for txn in writes for beat in range(txn.length)}
+    since = None
+    if writes and wanted <= issued and all(txn.done_cycle is not None and txn.done_cycle + 1 <= edge for txn in writes):
+        since = edge - max(txn.done_cycle + 1 for txn in writes)
+    return set(bench.engine.after_abort(job.result, since).statuses), since
 
 
 def descriptor_arrival(bench, job):

@@ -5,7 +5,7 @@ import dataclasses
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import WIDEST, FenceCheck, TrackedBench, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
+from helpers_ext import WIDEST, FenceCheck, TrackedBench, abort_statuses, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
 from sk_model import codec
 from sk_model.engine import Access
 
@@ -104,6 +104,14 @@ def require_one_of(problems, job, statuses):
         problems.append(f"{job.label}: no record")
     elif job.record.status not in statuses:
         problems.append(f"{job.label}: {job.record.status_name}, expected one of {[status.name for status in statuses]}")
+
+
+def require_abort_status(problems, bench, job, edge):
+    """Check a job of an aborted ring against the statuses the abort at edge allows."""
+    allowed, since = abort_statuses(bench, job, edge)
+    distance = "before its last write response" if since is None else f"{since} edges after its last write response"
+    say(f"{job.label}: aborted at edge {edge} {distance}, completed {job.record.status_name.lower() if job.record else 'without a record'}")
+    require_one_of(problems, job, {Status(code) for code in allowed})
 
 
 # Slot commits against ring control
@@ -296,6 +304,7 @@ async def commits_against_abort_drain_and_pause(dut):
     old = generation
     generation = await history.commit(configs[len(history.commits) % len(configs)])
     await bench.host.set_ring_control(RACE_RING, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+    aborted_at = env.cycle
     queued = [job for job in victims if (job.index - head_at_pause) % bench.host.ring_size[RACE_RING] < (bench.host.tails[RACE_RING] - head_at_pause) % bench.host.ring_size[RACE_RING]]
     for job in queued:
         job.result = job.result.restated(Status.ABORTED)
@@ -305,7 +314,10 @@ async def commits_against_abort_drain_and_pause(dut):
     for delay in delays:
         env.mem.delays.remove(delay)
     for job in victims:
-        require_one_of(problems, job, {Status.ABORTED} if job in queued else {Status.ABORTED, Status.SUCCESS})
+        if job in queued:
+            require_status(problems, job, Status.ABORTED)
+        else:
+            require_abort_status(problems, bench, job, aborted_at)
     problems += [f"{job.label} completed while its ring was paused" for job in late if job.record is not None]
     await bench.host.set_ring_control(RACE_RING, 0)
     await bench.wait()
@@ -565,6 +577,7 @@ async def drain_requested_while_aborting(dut):
         job.allowed = {Status.ABORTED}
     await poll_until(bench, lambda: any(open_kv_reads(bench, entry.page) for entry in slow.entries), every=4, what="a slow KV burst")
     await bench.host.set_ring_control(1, RING_CTRL_ABORT)
+    aborted_at = env.cycle
     inside = await bench.submit(1, bench.attention(quick, 0, rng, qtok=1, start=2, end=quick.length), label="job announced after the abort, before the drain")
     status = await bench.host.ring_status(1)
     await bench.host.set_ring_control(1, RING_CTRL_DRAIN)
@@ -589,6 +602,8 @@ async def drain_requested_while_aborting(dut):
     await env.apb.write(REG_IRQ_STATUS, drained)
     await bench.host.set_ring_control(1, 0)
     await bench.wait()
+    for job in doomed:
+        require_abort_status(problems, bench, job, aborted_at)
     require_status(problems, inside, Status.SUCCESS)
     require_status(problems, outside, Status.SUCCESS)
     say(f"records: {', '.join(f'{job.label} {job.record.status_name.lower()}' for job in doomed + [inside, outside])}, {(tail - head_before) % bench.host.cring_size} written before DRAINED")
@@ -687,6 +702,7 @@ async def decode_error_against_abort_and_invalidation(dut):
             fence = await bench.submit(2, InvalidateDescriptor(tag=bench.host.take_tag(), sequence=broken.sequence), label=f"{case}: invalidate sequence {broken.sequence}")
         if abort:
             await bench.host.set_ring_control(ring, RING_CTRL_ABORT)
+            aborted_at = env.cycle
         await bench.wait(jobs=[job, behind, bystander] + ([fence] if fence else []))
         for delay in delays:
             env.mem.delays.remove(delay)
@@ -695,6 +711,7 @@ async def decode_error_against_abort_and_invalidation(dut):
         # Check the records
         if abort:
             require_one_of(problems, job, {Status.ABORTED, Status.DECODE_ERROR})
+            require_abort_status(problems, bench, behind, aborted_at)
         elif rewrite:
             require_one_of(problems, job, {Status.DECODE_ERROR, Status.FORMAT_MISMATCH})
         else:
@@ -755,6 +772,7 @@ async def drain_abort_and_fence_on_busy_rings(dut):
     if fence.record is not None:
         problems.append(f"{fence.label} completed before the abort, so the case was not produced")
     await bench.host.set_ring_control(2, RING_CTRL_ABORT)
+    fence_ring_aborted_at = env.cycle
     say(f"ring 2 aborted at cycle {env.cycle} with the invalidation dispatched and waiting")
 
     # Drain ring 1, announce one more, then abort it
@@ -762,6 +780,7 @@ async def drain_abort_and_fence_on_busy_rings(dut):
     beyond = await bench.submit(1, bench.attention(quick, 0, rng, qtok=1, start=3, end=quick.length), label="job announced on ring 1 after the drain request")
     beyond.result = beyond.result.restated(Status.ABORTED)
     await bench.host.set_ring_control(1, RING_CTRL_DRAIN | RING_CTRL_ABORT)
+    slow_ring_aborted_at = env.cycle
     say(f"ring 1 drained and then aborted at cycle {env.cycle}")
     after = await bench.submit(1, bench.attention(quick, 0, rng, qtok=2, start=5, end=quick.length), label="job announced on ring 1 after the abort")
     await service_until(bench, lambda: all(job.record is not None for job in running + [fence, behind, beyond]), what="the records of both rings")
@@ -784,6 +803,9 @@ async def drain_abort_and_fence_on_busy_rings(dut):
     problems += FenceCheck(bench, fence).problems
     require_status(problems, beyond, Status.ABORTED)
     require_status(problems, after, Status.SUCCESS)
+    for job in running:
+        require_abort_status(problems, bench, job, slow_ring_aborted_at)
+    require_abort_status(problems, bench, behind, fence_ring_aborted_at)
     for queue in (1, 2):
         status = await bench.host.ring_status(queue)
         if status & RING_STATUS_ABORTING or not status & RING_STATUS_EMPTY:
@@ -1199,6 +1221,8 @@ async def failed_copies_among_other_jobs(dut):
     await bench.wait(jobs=[held] + queued)
     env.mem.remove_error(error)
     require_status(problems, held, Status.BUS_ERROR)
+    for job in queued:
+        require_abort_status(problems, bench, job, aborted_at)
     writes = bench.writes_of(start, end - start, ids={COPY_WRITE_ID})
     last = max(txn.done_cycle or 0 for txn in writes)
     issued = record_write(bench, held).issue_cycle

@@ -5,6 +5,7 @@ import numpy as np
 import pytest
 from helpers_ext import (
     FenceCheck,
+    abort_statuses,
     final_check,
     frame_span,
     head_dim_for_build,
@@ -339,7 +340,11 @@ async def abort_with_bursts_in_flight(dut):
         record = record_write(bench, job)
         status = job.record.status
         aborted += status == Status.ABORTED
-        bench.log.info("%s: %s, %d KV bursts, %d open at the abort", job.label, job.record.status_name, len(reads), len(open_at_abort))
+        allowed, since = abort_statuses(bench, job, abort_cycle)
+        distance = "before its last write response" if since is None else f"{since} edges after its last write response"
+        bench.log.info("%s: %s, %d KV bursts, %d open at the abort, %s", job.label, job.record.status_name, len(reads), len(open_at_abort), distance)
+        if status not in allowed:
+            problems.append(f"{job.label} was aborted {distance} and completed {job.record.status_name}, expected {' or '.join(Status(code).name for code in sorted(allowed))}")
         if open_at_abort and status != Status.ABORTED:
             problems.append(f"{job.label} had {len(open_at_abort)} bursts in flight at the abort and completed {job.record.status_name}")
         if not reads and not dispatched_by_q_read(bench, job) and status != Status.ABORTED:
@@ -390,6 +395,7 @@ async def abort_with_held_append(dut):
         start, end = frame_span(bench, page)
         await service_until(bench, lambda: bench.writes_of(start, end - start, ids={APPEND_WRITE_ID}), what="the append write address")
         await bench.host.set_ring_control(3, RING_CTRL_ABORT)
+        aborted_at = env.cycle
 
         # Move the trusted rows and invalidate
         fresh = bench.host.pages.alloc()
@@ -416,6 +422,11 @@ async def abort_with_held_append(dut):
         await service_until(bench, lambda: invalidation.record is not None and job.record is not None, what="the records after the release")
         if not early:
             reuse_page(bench, other, block, page)
+
+        # Check the status against the abort, which came before the append response
+        allowed, since = abort_statuses(bench, job, aborted_at)
+        if job.record.status not in allowed:
+            problems.append(f"{job.label}: {job.record.status_name} after an abort at edge {aborted_at} with its append {hold} held, expected {' or '.join(Status(code).name for code in sorted(allowed))}")
 
         # Check the response order
         appends = bench.writes_of(start, end - start, ids={APPEND_WRITE_ID})

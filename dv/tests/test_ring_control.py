@@ -3,7 +3,7 @@
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import FenceCheck, entry_lines, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
+from helpers_ext import FenceCheck, abort_statuses, entry_lines, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
 
 from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, OUTPUT_WRITE_ID, RECORD_WRITE_ID, raw_descriptor
 from sk_tb.host import (
@@ -40,7 +40,6 @@ from sk_tb.host import (
 from sk_tb.runner import run_cocotb, sim_cases
 
 ABORT_SLACK = 16
-HANDOVER_SLACK = 2
 HOLD_CYCLES = 300
 QUIET_CYCLES = 500
 VICTIM_TOKENS = 32
@@ -152,23 +151,16 @@ class Footprint:
             return "table walk"
         return "not started"
 
-    def required_status(self, cycle):
-        """Status an abort at cycle must give, or None where the specification leaves the choice.
+    def statuses_after_abort(self, edge):
+        """Statuses an abort that ended at edge allows, and the edges from the last write response to it.
 
-        A job whose every write had its response before the abort had finished its
-        work, so it keeps its own status, and so does a record already handed to
-        the write master. A job that had not started its output writes had work
-        left, so it completes aborted. With writes in flight, either may come.
+        A record offered on AW before that edge keeps the job's own status,
+        because its data was fixed when it was handed to the write master.
         """
-        own = self.job.result.record.status
-        if self.record is not None and self.record.valid_cycle < cycle - HANDOVER_SLACK:
-            return own
-        if self.writes_done(cycle - HANDOVER_SLACK):
-            return own
-        first_output = min((txn.valid_cycle for txn in self.outputs), default=None)
-        if first_output is None or first_output > cycle + ABORT_SLACK:
-            return Status.ABORTED
-        return None
+        allowed, since = abort_statuses(self.bench, self.job, edge, self.outputs + self.appends)
+        if self.record is not None and self.record.valid_cycle < edge:
+            allowed = {self.job.result.record.status}
+        return allowed, since
 
     def completion_problems(self):
         """The record follows the response of every data transfer of the job."""
@@ -276,11 +268,13 @@ class RingCase:
         for job in jobs:
             foot = self.footprint(job)
             phase = foot.phase_at(cycle)
-            required = foot.required_status(cycle)
+            allowed, since = foot.statuses_after_abort(cycle)
             status = job.record.status
-            say(self.bench, f"{job.label}: {phase} at the abort (cycle {cycle}), completed {job.record.status_name.lower()}")
-            if required is not None and status != required:
-                self.problems.append(f"{job.label}: {job.record.status_name} after an abort in {phase}, expected {Status(required).name}")
+            distance = "before its last write response" if since is None else f"{since} edges after its last write response"
+            say(self.bench, f"{job.label}: {phase} at the abort (edge {cycle}, {distance}), completed {job.record.status_name.lower()}")
+            if status not in allowed:
+                names = " or ".join(Status(code).name for code in sorted(allowed))
+                self.problems.append(f"{job.label}: {job.record.status_name} after an abort in {phase} {distance}, expected {names}")
             found = foot.abort_problems(cycle) if status == Status.ABORTED else foot.completion_problems()
             if found:
                 foot.log()
