@@ -156,7 +156,7 @@ The valid and data outputs of every interface come from registers or RAM outputs
    * - ``sk_wr_if``
      - ``record_wr``, ``append_wr``, ``copy_wr``
      - clients to finalize
-     - AW and W valid and ready, ``b_valid`` pulse with error in AW order
+     - AW and W valid and ready, ``b_valid`` pulse with error in AW order. The copy client uses the modports ``cancel_client`` and ``cancel_server``, which add the ``aw_cancel`` level and the ``aw_drop`` pulse
    * - ``sk_xlat_if``
      - ``xlat_fetch``, ``xlat_append``
      - fetch and append to walker
@@ -206,7 +206,7 @@ This section follows one attention job from its descriptor to its record. The un
 Dispatch
 ~~~~~~~~
 
-The queue manager keeps one prefetched descriptor per ring. Three cycles after the descriptor beat returns, its checks are complete (opcode, fields, slot codes, slot generation, the same-sequence hazard) and the ring offers it. The weighted round-robin picks among the rings whose head can take its resources: a free job-table entry for any descriptor, plus a free context for an attention job, an idle ``cmd`` for copy and compress, an idle ``inval`` for an invalidation. The winner takes the lowest free job-table entry, whose index becomes the job id. For an attention job the dispatch register builds ``sk_job_t`` from the descriptor and the active slot of that cycle, computes ``score_c`` with one FP32 multiply for FP8 slots, and raises ``dispatch.valid`` four cycles after the grant.
+Each ring of the queue manager reads up to three descriptors ahead, its HEAD included. Three cycles after a descriptor reaches the head of the ring's read-ahead FIFO, its checks are complete (opcode, fields, slot codes, slot generation, the same-sequence hazard) and the ring offers it. The weighted round-robin picks among the rings whose head can take its resources: a free job-table entry for any descriptor, plus a free context for an attention job, an idle ``cmd`` for copy and compress, an idle ``inval`` for an invalidation. The winner takes the lowest free job-table entry, whose index becomes the job id. For an attention job the dispatch register builds ``sk_job_t`` from the descriptor and the slot fields registered with its checks, computes ``score_c`` with one FP32 multiply for FP8 slots, and raises ``dispatch.valid`` four cycles after the grant.
 
 Q load
 ~~~~~~
@@ -243,16 +243,49 @@ Finalize and completion
 Register bank
 -------------
 
-``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly, so a dispatch in the cycle after the commit sees the new slot. ``sk_regs_counters`` holds nine 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses, lost records) and the last and largest fence latency. ERR_INFO and ERR_TAG take the fields of every record that raises ERROR, and ERR_SLOT takes the completion-ring slot of every lost record. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle.
+``sk_regs`` decodes APB in the access phase and answers each access after one wait state, because PREADY, PSLVERR and PRDATA are registered from the access. Each configuration slot is an ``sk_regs_slot`` with a shadow copy that the host writes and an active copy with its 16-bit generation, both updated on the one edge of a COMMIT write. The active copies and generations drive ``cfg`` directly. The ring checks register them, so a grant sees a commit from the second cycle after its edge (see Queue manager). ``sk_regs_counters`` holds nine 32-bit event counters (cycles while enabled, R beats per port, W beats, records, failed records, cache hits and misses, lost records) and the last and largest fence latency. ERR_INFO and ERR_TAG take the fields of every record that raises ERROR, and ERR_SLOT takes the completion-ring slot of every lost record. The interrupt status takes new events in the same cycle as a W1C write and keeps them, and ``irq`` is registered from the next status and enable. A drain that finishes sets PAUSE in the register bank, winning over a host write in the same cycle.
 
 Queue manager
 -------------
 
 ``sk_queue_mgr`` contains four ``sk_queue_ring`` instances, the shared descriptor reader ``sk_queue_fetch``, the arbiter ``sk_queue_dispatch``, the job table ``sk_queue_table`` and the record writer ``sk_queue_record``.
 
-Each ring holds one descriptor buffer with the states empty, reading and held. It requests the next descriptor only in the second empty cycle after the head moves, so the registered read address already points at the new head. ``sk_queue_fetch`` owns one request register that the rings share round-robin, reads one beat per descriptor on ``desc_rd`` and returns the responses in order through a 4-entry ring-number FIFO. Response space needs no check, because a ring has at most one read outstanding and its buffer is reserved.
+Each ring keeps a read pointer ahead of HEAD and a read-ahead FIFO of DESC_AHEAD = 3 entries, each a descriptor beat with its read-error bit. The FIFO output is the descriptor at HEAD, and a grant pops it. A 2-bit count holds the descriptors read or in flight and not yet dispatched or completed, the one at HEAD included. The ring requests a read while this count is below DESC_AHEAD and below the distance from HEAD to TAIL, and, with CTRL.ENABLE clear, only while it is also below the distance from HEAD to an abort's recorded tail. Every such limit is a distance from HEAD modulo the ring size, so it holds across the wrap and after a SIZE change on an empty ring. The read address is registered from BASE and the read pointer, so a ring skips the cycle after each issue. ``sk_queue_fetch`` owns one request register that the rings share round-robin, reads one beat per descriptor on ``desc_rd`` and returns the responses in order through a 12-entry ring-number FIFO, one entry for every read that four rings can have in flight. Response space needs no check, because a ring issues a read only with its FIFO entry counted.
 
-The checks of a held descriptor take two registered stages. The first registers the descriptor-only checks (opcode, qtok, range, new rows against qpos0, alignment, copy line counts against half a frame). The second adds the slot checks (slot codes, head dimension against ``MAX_HEAD_DIM``, ``G*qtok <= 64``, new rows inside the range, generation) and the hazard check against the job table, and registers the result as the offered head. A ring offers its head only while the slot generation still equals the checked one, so a commit after the check holds the head back until it is checked again. A rejected descriptor (bad descriptor, stale slot, unreadable descriptor, aborted) is dispatched as a reject that takes a job-table entry and completes at once.
+The FIFOs are flops, 4 x 3 x 513 = 6,156 bits, and with the read pointer, count and issue flag of each ring the read-ahead holds about 6,270 flops, 4,200 more than the single descriptor buffer per ring that it replaces. DESC_AHEAD was sized on the default build with all four rings backlogged and 180-cycle memory that reorders across IDs. The table gives the worst ring's distance from its weighted share over the dispatches made while every ring still had descriptors announced (224 or more).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Jobs and weights
+     - 2
+     - 3
+     - 4
+   * - BF16, D = 128, G = 8, 16 tokens, weights 3,1,1,1
+     - 0.4
+     - 0.4
+     - 0.4
+   * - the same, weights 1,2,4,8
+     - 0.2
+     - 0.2
+     - 0.2
+   * - FP8, D = 64, G = 1, 16 tokens, weights 1,2,4,8
+     - 0.2
+     - 0.2
+     - not run
+   * - FP8, D = 64, G = 1, empty range, weights 3,1,1,1 and 1,2,4,8
+     - 0.4 and 0.2
+     - 0.4 and 0.2
+     - not run
+   * - BF16, D = 128, G = 8, 1,024 tokens, weights 3,1,1,1 and 1,2,4,8
+     - not run
+     - LONG_RESULT
+     - not run
+
+With one descriptor per ring, as before, the same 16-token runs dispatch in plain round-robin. Two are enough in every run, but only just: with empty-range jobs the two contexts take a dispatch about every 99 cycles, and a refill takes about 180 cycles from the request to an offered head, so the second descriptor arrives with about 20 cycles to spare. A refill that waits behind a long Q read on the in-order control ID, or a higher read latency for the descriptor than for the Q reads, would lose the ring its turn. Three give one whole dispatch interval of margin, and four add flops without changing any figure.
+
+The checks of the descriptor at the FIFO output take two registered stages, and they restart whenever the output changes or an abort arrives. The first registers the descriptor-only checks (opcode, qtok, range, new rows against qpos0, alignment, copy line counts against half a frame). The second adds the slot checks (slot codes, head dimension against ``MAX_HEAD_DIM``, ``G*qtok <= 64``, new rows inside the range, generation) and the hazard check against the job table, and registers the result as the offered head. The second stage also registers the descriptor's slot fields (202 bits), and a grant takes them from there together with the checked status. A grant therefore uses the slot and generation of the cycle before it. The register bank updates a committed slot at the edge that ends the first access cycle of the COMMIT transfer, one edge before the transfer ends, so a grant at the edge that ends the transfer still uses the old slot and a grant at any later edge the new one. An abort request reaches the rings and the job table through one more register for the same reason: a grant at the edge that ends the ABORT transfer dispatches normally, and the abort applies from the next cycle. A rejected descriptor (bad descriptor, stale slot, unreadable descriptor, aborted) is dispatched as a reject that takes a job-table entry and completes at once.
 
 ``sk_queue_dispatch`` runs ``sk_wrr_arb`` over the rings whose head is offered and whose resources are free. It leaves one idle cycle after a grant, which lets the ring checks see the new table entry. Only one attention dispatch is in flight at a time, and a context stays reserved from its grant until the store shows it taken. Commands and invalidations leave through registered ``cmd`` and ``inval`` requests.
 
@@ -268,12 +301,16 @@ An abort request reaches the table at the edge that ends its APB transfer. It ki
 
    * - Step
      - Cycles
-   * - descriptor beat to ring offer
-     - 3 (buffer register, two check stages)
+   * - descriptor beat to ring offer, FIFO empty
+     - 3 (FIFO register, two check stages)
+   * - grant to the next offer of the same ring, FIFO not empty
+     - 3 (two check stages after the pop)
    * - grant to next grant
      - at least 2
    * - grant to ``dispatch.valid``
      - 4 (entry and dispatch registers, 2-cycle FP32 multiply, valid register)
+   * - grant to the Q read on AR of port 0, engine otherwise idle
+     - 9 (edge that takes the grant to the first edge that samples ARVALID high)
    * - complete entry to record AW
      - 1
 
@@ -318,9 +355,9 @@ Because a region is held for a whole burst, short bursts lower the data a port k
 Ports and side channels
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each port arbitrates round-robin between KV bursts and its side channel into a register slice that drives AR, and registers each R beat before routing it by ID. RREADY stays high out of reset, because each read has its buffer space reserved before it is issued. The control channel on port 0 (ID 14) serves ``desc_rd``, ``line_rd``, ``q_rd`` and ``new_rd`` round-robin, and the copy channel on port 1 (ID 15) serves ``copy_rd``. Each side channel has a 128-beat response buffer, issues a read only with credit for all its beats, allows eight reads outstanding and returns responses in issue order.
+Each port arbitrates round-robin between KV bursts and its side channel into a register slice that drives AR, and registers each R beat before routing it by ID. A side read enters the slice only in a cycle in which AR is free (ARVALID low or ARREADY high), so it goes straight onto AR and never waits in the skid register. A KV burst can wait there. A side read that waits for AR therefore stays in its client's request slice, where a cancel still reaches it. This puts ARREADY on a path into the side channel's request slices and credits within the cycle, which is the only path from an AXI ready into a side channel. RREADY stays high out of reset, because each read has its buffer space reserved before it is issued. The control channel on port 0 (ID 14) serves ``desc_rd``, ``line_rd``, ``q_rd`` and ``new_rd`` round-robin, and the copy channel on port 1 (ID 15) serves ``copy_rd``. Each side channel has a 128-beat response buffer, issues a read only with credit for all its beats, allows eight reads outstanding and returns responses in issue order.
 
-Each client request carries its context (``req_ctx``), and each client drives a cancel bit per context (``req_cancel``). A request is held in its client's register slice until it is issued, so a request of a cancelled context can still be waiting there, behind buffer credits or other clients. Such a request is never issued. It is dropped once every earlier read of the same client has returned its last beat, and the client sees a one-cycle ``rsp_drop`` in place of its data, in request order. A drop takes no credit and leaves the other clients and contexts alone. The Q load cancels a killed or released context and the append engine cancels its stopped job, while the descriptor, line and copy clients never cancel.
+Each client request carries its context (``req_ctx``), and each client drives a cancel bit per context (``req_cancel``). A request is held in its client's register slice until it is issued, so a request of a cancelled context can still be waiting there, behind buffer credits or other clients. Such a request is never issued. It is dropped once every earlier read of the same client has returned its last beat, and the client sees a one-cycle ``rsp_drop`` in place of its data, in request order. A drop takes no credit and leaves the other clients and contexts alone. The Q load cancels a killed context, the append engine cancels its stopped job and the copy engine cancels the reads of a failed command, while the descriptor and line clients never cancel.
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +386,7 @@ Query and accumulator store
 
 ``sk_qo_store`` owns the two contexts. Context state (held, kill, the job snapshot) is in registers and broadcast on ``ctx_bus``. ``dispatch.ready`` stays high out of reset, because dispatch targets only a free context. ``dispatch.free[c]`` is registered and stays low while the context is held, while its Q load has reads outstanding and while ``append_busy[c]`` is high. ``ctx[c].kill`` is the registered ``dispatch.kill[c]`` of a held context.
 
-``sk_qo_store_q`` queues Q loads in dispatch order, generates the reads and tracks them in an 8-entry FIFO. Responses are written one row slice per beat into the context's single-port Q RAM. The score array reads Q only after ``q_ready``, and the two contexts have separate RAMs. A load therefore never meets a read of the same RAM. A read returns two cycles after ``q.rd_enable`` (RAM and output register). A read error reports one ``EV_ERROR`` with bus error per job.
+``sk_qo_store_q`` queues Q loads in dispatch order, generates the reads and tracks them in an 8-entry FIFO. Responses are written one row slice per beat into the context's single-port Q RAM. The score array reads Q only after ``q_ready``, and the two contexts have separate RAMs. A load therefore never meets a read of the same RAM. A read returns two cycles after ``q.rd_enable`` (RAM and output register). A read error reports one ``EV_ERROR`` with bus error per job, unless the job has been killed, because a killed job already has its status and its table entry may belong to a later job by the time its last Q reads return. A kill stops the load after its offered read and stays in force after the release, until the next job enters the context. A release alone does not stop the load. A job with an empty range has no K tile, so the score array never waits for its ``q_ready``, and finalize can release its context before all its Q reads are issued. The load still reads every Q line, and the context stays busy until it ends.
 
 ``sk_qo_store_ml`` keeps m, l and the contribution flag of 64 rows per context in flops. Dispatch sets m to minus infinity and clears the flags, and l is left undefined until the first contribution. Reads return the next cycle and see a write to the same row in the same cycle.
 
@@ -466,6 +503,8 @@ The arbiter holds each client's AW in a register slice and grants round-robin am
 
 Each slot is a two-entry register slice (``sk_reg_slice``), so a client sees ``aw_ready`` low only when two of its AWs wait in the slot and it offers a third. The W beats of a burst are taken only after the arbiter has accepted its AW, because ``w_ready`` needs the client's entry at the head of the order FIFO and ``aw_accept`` pushes that entry. The completion writer ``sk_queue_record`` starts a record only when its ``aw_valid`` and ``w_valid`` registers are both clear, that is, after the single W beat of the previous record has been taken and therefore after the previous AW has left the slot. At most one record AW is in the slot, the skid register of the slice stays empty and ``aw_ready`` of the record client never falls. A record AW still waits in its slot while AWREADY is low or another client is granted, and the checker covers that wait (``cover_record_aw_held``). The record stall point (``cover_record_aw_stall``) cannot be hit.
 
+While the copy client raises ``aw_cancel``, its slot takes no part in the arbitration, and the arbiter drops the AWs the slot still holds, one per cycle, with an ``aw_drop`` pulse to the client a cycle later for each. These AWs were never offered on AW, and none of them enters the order FIFO, so W never waits for their beats. An AW that the arbiter has already placed on AW stays there until AWREADY, and its beats follow as usual.
+
 The copy writer ``sk_append_copy_write`` offers its next AW as soon as the previous one is taken, with up to four bursts open, so the copy client can fill its slot. The beats of a burst whose AW has not been accepted stay in the writer's 64-beat buffer and 2-beat W slice, so the copy client reaches the stall only when the two bursts in its slot and the one it offers add up to 66 beats or less. Bursts are 32 beats except the last of a plane, which means a plane must end in a short burst. With AWREADY held low, a copy of 33 K lines and 33 V lines (bursts of 32, 1, 32 and 1 beats) stalls the copy client, whether its first AW or another client's AW is waiting on AWREADY. Copies of whole 32-line or 64-line planes never do.
 
 Append and copy engine
@@ -486,6 +525,14 @@ Copy and compress
 ~~~~~~~~~~~~~~~~~
 
 The copy engine takes one command at a time. It reads the K plane and then the V plane of the source frame on ``copy_rd`` into a 128-beat buffer, with space reserved before each read, and moves one plane at a time to the writer. The writer buffers 64 beats and issues bursts of up to 32 beats that stop at 4 KiB, with four open. A copy moves k_lines and v_lines lines. A compress reads the raw planes (``2PD/64`` lines each) through the encoder and writes the compressed streams. When either stream turns out longer than its raw plane, the writer drops the excess, the engine waits for all write responses of the pass and then runs a plain copy of the raw planes, reporting BF16. ``EV_COPY_DONE`` carries the status, the result format and the line counts.
+
+The first error response of a command, RRESP on a copy read or BRESP on a copy write, sets the engine's ``failed`` flag within four cycles of the AXI handshake (two for a B response). From then on the command issues nothing more:
+
+* The engine starts no further plane, the reader offers no read, and the reader's ``req_cancel`` makes the copy channel drop every read still waiting for AR, each with an ``rsp_drop``.
+* The writer takes no more beats and offers no AW, and its ``aw_cancel`` makes the write arbiter drop the AWs still held in the copy slot.
+* Reads already on AR return their beats into the reader's buffer, and bursts already on AW get all their beats from the writer's buffer.
+
+The engine counts reads until their last beat or their drop, and bursts until their B response or their drop. When both counts are zero, it gives the reader, the encoder and the writer a one-cycle local reset (``datapath_clear``, a register ANDed into their ``rst_n``), which empties the read buffer, the encoder lanes and pack FIFO, the write buffer, the length FIFO and the W slice. Only then does it send ``EV_COPY_DONE`` with bus error and zero result fields, so the record follows the last response, and the next command starts on an empty datapath. The beats of a dropped burst can already sit in the W slice with ``w_valid`` high, and the local reset clears them without a handshake. This is safe because the arbiter serves the copy W port only for bursts it has placed on AW, and the W handshake checkers of the copy client are disabled while it cancels.
 
 The copy read data goes from the output register of the fetch side channel straight into the write port of the copy buffer macros, and before placement this path misses hold at the fast corner against the 50 ps hold time of the macro until the hold repair of layout adds delay cells.
 
