@@ -301,7 +301,7 @@ class RingCase:
             info = await self.env.apb.read(REG_ERR_INFO)
             tag = await self.env.apb.read(REG_ERR_TAG)
             last = failed[-1]
-            if (info & 0x3FF, tag & 0xFFFF) != (last.status | last.queue << 8, last.tag):
+            if (info & 0x3FF, tag) != (last.status | last.queue << 8, last.tag | last.ring_index << 16):
                 self.problems.append(f"ERR_INFO 0x{info:x} and ERR_TAG 0x{tag:x} after the last failing {last}")
         for queue in range(RING_COUNT):
             status = await self.bench.host.ring_status(queue)
