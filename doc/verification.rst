@@ -409,11 +409,11 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - Case
      - Stimulus and check
    * - ``control_of_queued_head``
-     - The head job's descriptor read is held while the ring is paused, drained or aborted. Then, without a hold, the ring is paused 150 cycles after the doorbell and aborted 1 and 300 cycles after it, which falls before, during and after dispatch. Two jobs on a paused ring are aborted and must complete aborted while the ring stays paused.
+     - The head job's descriptor read is held while the ring is paused, drained or aborted. Then, without a hold, the ring is paused 150 cycles after the doorbell and aborted 1 and 300 cycles after it, which falls before, during and after dispatch. Two jobs on a paused ring are aborted and must complete aborted, with their tags, while the ring stays paused. The case prints how many of the two were read ahead before the abort.
    * - ``abort_of_rejected_and_unreadable_descriptors``
      - An empty ring is drained and another aborted. A paused ring then holds an unknown opcode, a stale generation, a copy beyond half a frame, a descriptor whose read returns SLVERR and an attention job, and is aborted. The first three and the last must complete aborted, and the unreadable one with bus error and tag 0.
    * - ``repeated_requests_and_disabled_engine``
-     - A second abort while the first is in progress must take the jobs announced between the two requests, and a second drain must move the recorded tail. With CTRL.ENABLE clear, an abort must still complete its queued jobs, and a drain must wait until ENABLE is set again.
+     - A second abort while the first is in progress must take the jobs announced between the two requests, and a second drain must move the recorded tail. With CTRL.ENABLE clear, an abort must still complete its queued jobs, and a drain must wait until ENABLE is set again. No descriptor of the aborted ring may be read before the abort, and none of the drained ring before ENABLE is set.
    * - ``control_of_hazard_held_head``
      - The head job reads a sequence whose appending job on ring 0 has its append B responses held, so the head job may not dispatch. After the release it must see the appended rows.
    * - ``control_during_control_reads``
@@ -684,7 +684,7 @@ Cross cases
    * - ``commits_against_abort_drain_and_pause``
      - Slot 1 cycles through three configurations while ring 2 is paused, toggled, drained and aborted. Jobs held by PAUSE across a commit must complete with stale slot. Jobs that race a commit must run with the configuration of the generation they name or complete with stale slot, and stale slot only when a commit fell between their doorbell and their record. Jobs announced after a drain request or an abort wait for PAUSE to clear, and jobs still queued when the ring was paused and then aborted must complete aborted, not stale.
    * - ``abort_of_rejected_descriptors_with_engine_disabled``
-     - With CTRL.ENABLE clear, ring 1 holds a stale attention job, a stale compress, an unknown opcode, a copy above half a frame, a valid job, a copy and an invalidation. None may complete until the ring is aborted, and then all must complete aborted while ENABLE is still clear. Jobs announced after the abort wait for ENABLE.
+     - With CTRL.ENABLE clear, ring 1 holds a stale attention job, a stale compress, an unknown opcode, a copy above half a frame, a valid job, a copy and an invalidation. None may complete until the ring is aborted, and then all must complete aborted while ENABLE is still clear. Jobs announced after the abort wait for ENABLE. No descriptor may be read before the abort, and none announced after it before ENABLE is set.
    * - ``abort_of_paused_ring_with_drain_waiting``
      - Three jobs are queued on a paused ring, a drain is requested, and the ring is aborted while the drain waits. The jobs must complete aborted, and DRAINED must not be raised while PAUSE is still set.
    * - ``abort_over_unreadable_descriptor``

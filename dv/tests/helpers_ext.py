@@ -166,6 +166,22 @@ def abort_statuses(bench, job, edge, writes=None):
     return set(bench.engine.after_abort(job.result, since).statuses), since
 
 
+def descriptor_reads(bench, job):
+    """Reads of the job's ring slot from its doorbell on."""
+    address = bench.host.rings[job.queue] + DESCRIPTOR_BYTES * job.index
+    return [txn for txn in bench.reads_of(address, DESCRIPTOR_BYTES, ids={CONTROL_READ_ID}) if txn.issue_cycle >= job.submitted - DOORBELL_SLACK]
+
+
+def reads_while_disabled(bench, jobs, edge):
+    """Problems for descriptor reads offered at or before edge, the edge that ended a CTRL write setting ENABLE or an abort."""
+    problems = []
+    for job in jobs:
+        early = [txn for txn in descriptor_reads(bench, job) if txn.valid_cycle <= edge]
+        if early:
+            problems.append(f"{job.label}: descriptor read offered at cycle {early[0].valid_cycle} with ENABLE clear, before edge {edge}")
+    return problems
+
+
 def descriptor_arrival(bench, job):
     """Earliest cycle at which the job's descriptor beat can have reached the engine, and the read that carried it.
 
@@ -173,11 +189,7 @@ def descriptor_arrival(bench, job):
     slot is read again for the descriptor placed there after the ring wraps.
     """
     address = bench.host.rings[job.queue] + DESCRIPTOR_BYTES * job.index
-    reads = [
-        txn
-        for txn in bench.reads_of(address, DESCRIPTOR_BYTES, ids={CONTROL_READ_ID})
-        if txn.first_cycle is not None and txn.issue_cycle >= job.submitted - DOORBELL_SLACK
-    ]
+    reads = [txn for txn in descriptor_reads(bench, job) if txn.first_cycle is not None]
     assert reads, f"{job.label}: no read of its descriptor at 0x{address:x} in the bus log"
     read = min(reads, key=lambda txn: txn.issue_cycle)
     return read.first_cycle + (address - (read.addr & ~(LINE_BYTES - 1))) // LINE_BYTES, read

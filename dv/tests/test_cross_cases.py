@@ -5,7 +5,7 @@ import dataclasses
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import WIDEST, FenceCheck, TrackedBench, abort_statuses, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
+from helpers_ext import WIDEST, FenceCheck, TrackedBench, abort_statuses, descriptor_reads, final_check, frame_span, head_dim_for_build, poll_until, reads_while_disabled, record_write, service_until, start_bench
 from sk_model import codec
 from sk_model.engine import Access
 
@@ -371,6 +371,7 @@ async def abort_of_rejected_descriptors_with_engine_disabled(dut):
 
     # Abort with ENABLE still clear
     await bench.host.set_ring_control(1, RING_CTRL_ABORT)
+    aborted_at = env.cycle
     later = [await bench.submit(1, bench.attention(seq, 0, rng, qtok=1, start=number, end=seq.length), label=f"job {number} announced after the abort") for number in range(2)]
     await service_until(bench, lambda: all(job.record is not None for job in queued), what="the aborted records with ENABLE clear")
     await settle(bench)
@@ -384,9 +385,15 @@ async def abort_of_rejected_descriptors_with_engine_disabled(dut):
 
     # Enable again
     await env.apb.write(REG_CTRL, CTRL_ENABLE)
+    enabled_at = env.cycle
     await bench.wait()
     for job in later:
         require_status(problems, job, Status.SUCCESS)
+
+    # Check that ENABLE clear held back every descriptor read the abort did not need
+    problems += reads_while_disabled(bench, queued, aborted_at)
+    problems += reads_while_disabled(bench, later, enabled_at)
+    say(f"descriptor reads: queued ones from cycle {min((txn.valid_cycle for job in queued for txn in descriptor_reads(bench, job)), default=None)} after the abort at edge {aborted_at}, later ones from cycle {min((txn.valid_cycle for job in later for txn in descriptor_reads(bench, job)), default=None)} after ENABLE at edge {enabled_at}")
     final_check(bench, problems, "abort of rejected descriptors with the engine disabled")
     await env.finish()
 

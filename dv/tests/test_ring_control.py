@@ -3,7 +3,7 @@
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import FenceCheck, abort_statuses, entry_lines, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
+from helpers_ext import FenceCheck, abort_statuses, descriptor_reads, entry_lines, final_check, frame_span, head_dim_for_build, poll_until, reads_while_disabled, record_write, service_until, start_bench
 
 from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, OUTPUT_WRITE_ID, RECORD_WRITE_ID, raw_descriptor
 from sk_tb.host import (
@@ -706,6 +706,8 @@ async def control_of_queued_head(dut):
         job.allowed = {Status.ABORTED}
     await case.quiet(400)
     cycle = await case.control(3, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+    ahead = [job for job in queued if any(txn.valid_cycle < cycle for txn in descriptor_reads(case.bench, job))]
+    say(case.bench, f"{len(ahead)} of {len(queued)} descriptors on the paused ring read ahead before the abort at edge {cycle}")
     await service_until(case.bench, lambda: all(job.record is not None for job in queued), what="the aborted records of a paused ring")
     case.aborts.append((queued, cycle))
     late = await case.job(3, case.sequence(VICTIM_TOKENS), "job announced on the paused ring after the abort")
@@ -845,11 +847,16 @@ async def repeated_requests_and_disabled_engine(dut):
     if await env.apb.read(REG_IRQ_STATUS) & (1 << (IRQ_DRAINED_SHIFT + 2)):
         case.problems.append("DRAINED[2] raised with ENABLE clear and two jobs not run")
     await env.apb.write(REG_CTRL, 1)
+    enabled_at = env.cycle
     tail = await case.wait_drained(2)
     present = case.records_before(tail)
     for job in queued[2:]:
         if job.key not in present:
             case.problems.append(f"{job.label} had no record when DRAINED[2] was raised")
+
+    # Check that only the abort read descriptors with ENABLE clear
+    case.problems += reads_while_disabled(bench, queued[:2], cycle)
+    case.problems += reads_while_disabled(bench, queued[2:], enabled_at)
     await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + 2))
     await case.control(2, 0)
     await case.finish("repeated requests and a disabled engine")
