@@ -172,11 +172,15 @@ class AbortCase:
         return request, done
 
     def expect(self, done):
-        """Statuses the model allows for the subject, from the edges between its last write response and the one that ends the abort transfer."""
+        """Statuses the model allows for the subject, from the edges between its last write response and the one that ends the abort transfer.
+
+        A response logged at cycle n is taken at edge n + 1, and done is the
+        number of the edge that ended the abort transfer on the same count.
+        """
         writes = self.writes()
         since = None
-        if self.all_answered() and all(txn.done_cycle <= done for txn in writes):
-            since = done - max(txn.done_cycle for txn in writes)
+        if self.all_answered() and all(txn.done_cycle + 1 <= done for txn in writes):
+            since = done - max(txn.done_cycle + 1 for txn in writes)
         self.subject.result = self.bench.engine.after_abort(self.subject.result, since)
         return self.subject.result.statuses
 
@@ -303,7 +307,7 @@ async def abort_just_before_last_response(dut):
     wanted = case.expect(done)
     await poll_until(case.bench, case.all_answered, every=1, timeout_cycles=ISSUE_CYCLES, what="the last output response of the subject")
     last = max(txn.done_cycle for txn in case.writes())
-    case.say(f"last output response at cycle {last}, {last - done} cycles after the abort transfer ended")
+    case.say(f"last output response at cycle {last}, taken {last + 1 - done} edges after the edge that ended the abort transfer")
     if last < done:
         case.problem(f"the last output response at cycle {last} came before the abort ended at cycle {done}")
     await case.finish(wanted, done)
@@ -333,7 +337,7 @@ async def sweep_after_last_response(case, appending):
         last = max(txn.done_cycle for txn in case.writes())
         wanted = case.expect(done)
         names = " or ".join(Status(code).name.lower() for code in sorted(wanted))
-        case.say(f"abort transfer ended {done - last} edges after the last write response, the model allows {names}")
+        case.say(f"abort transfer ended {done - last - 1} edges after the edge of the last write response, the model allows {names}")
         await case.settle(wanted, done)
     final_check(case.bench, case.problems, case.name)
     await case.env.finish()
