@@ -429,7 +429,7 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - ``controls_at_random_moments``
      - A pause round measures the cycles from a doorbell to the record's response. Five rounds then pause, drain or abort a ring picked at random, at a moment picked at random in that span, from a fixed seed.
    * - ``control_with_record_waiting``
-     - The head job's record waits with its W data held (pause, drain and abort), then with AWREADY held low (drain and abort).
+     - The head job's record waits with its W data held (pause, drain and abort), then with AWREADY held low (drain and abort). While AWREADY is low, the KV reads of the job behind it are held as well, so that its output writes cannot reach AW ahead of the record, and the case fails if another write waits at AW for 8 cycles.
    * - ``abort_with_records_waiting_for_ring_space``
      - The completion ring has four entries and is kept full. Eight jobs finish and wait for room, two more stay queued, and the ring is aborted. The eight must keep their own status and the two must complete aborted. A drain of jobs whose records have no room must not raise DRAINED until the host frees the ring.
    * - ``abort_of_invalidation_in_its_fence``

@@ -41,6 +41,7 @@ from sk_tb.runner import run_cocotb, sim_cases
 
 ABORT_SLACK = 16
 HOLD_CYCLES = 300
+OTHER_AW_CYCLES = 8
 QUIET_CYCLES = 500
 VICTIM_TOKENS = 32
 BYSTANDER_TOKENS = 32
@@ -369,7 +370,7 @@ class Stage:
             return
         self.delays.append(self.env.mem.add_delay(start, length, 0, write=False, hold=lambda cycle: self.held))
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         """Set up the hold before the head job is announced."""
 
     async def head_job(self, queue, seq, label, qtok):
@@ -389,7 +390,7 @@ class Stage:
 class QueuedStage(Stage):
     name = "queued"
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         host = self.bench.host
         self.hold(host.rings[queue] + DESCRIPTOR_BYTES * host.tails[queue], DESCRIPTOR_BYTES)
 
@@ -399,7 +400,7 @@ class HazardStage(Stage):
 
     name = "held by the same-sequence hazard"
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         self.env.mem.hold_writes({APPEND_WRITE_ID}, data=False, responses=True)
         descriptor = self.bench.appending(seq, 0, self.case.rng, 2, qtok=2)
         self.appender = await self.bench.submit(0, descriptor, label=f"append to sequence {seq.sequence} on ring 0")
@@ -426,7 +427,7 @@ class HazardStage(Stage):
 class WalkStage(Stage):
     name = "walking the block table"
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         self.hold(seq.bt_addr, ENTRY_BYTES * seq.max_blocks)
 
     async def enter(self, job):
@@ -477,7 +478,7 @@ class KvStage(Stage):
         if slow:
             self.name = "slow KV bursts in flight"
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         for entry in seq.entries:
             start, end = frame_span(self.bench, entry.page)
             if self.slow:
@@ -515,7 +516,7 @@ class FinalizeStage(Stage):
         self.responses = responses
         self.name = f"finalize writes with {'B responses' if responses else 'W data'} held"
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         self.env.mem.hold_writes({OUTPUT_WRITE_ID}, data=not self.responses, responses=self.responses)
 
     async def enter(self, job):
@@ -546,9 +547,15 @@ class RecordStage(Stage):
         self.name = f"record waiting with {'AWREADY low' if address else 'its W data held'}"
         self.stall = case.env.mem.w.config.awready_stall
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         if not self.address:
             self.env.mem.hold_writes({RECORD_WRITE_ID}, data=True)
+            return
+
+        # Hold the KV reads of the job behind, whose output writes could otherwise take AW ahead of the record and stall there
+        for entry in follower_seq.entries if follower_seq else ():
+            start, end = frame_span(self.bench, entry.page)
+            self.hold(start, end - start)
 
     async def enter(self, job):
         dut = self.env.dut
@@ -557,7 +564,22 @@ class RecordStage(Stage):
             lines = Footprint(self.bench, job).output_lines
             await poll_until(self.bench, lambda: len(beats_of(self.output_writes(job))) >= lines, every=1, what="the last output write address")
             self.env.mem.configure_writes(awready_stall=1.0)
-            await poll_until(self.bench, lambda: int(dut.axi_w_awvalid.value) and int(dut.axi_w_awid.value) == RECORD_WRITE_ID, every=1, what="a record write address")
+
+            # Fail on another write held at AW, counted over a few cycles because the pins read right after an edge can still show the burst just accepted
+            others = []
+
+            def record_offered():
+                if not int(dut.axi_w_awvalid.value):
+                    return False
+                ident = int(dut.axi_w_awid.value)
+                if ident == RECORD_WRITE_ID:
+                    return True
+                others.append(self.env.cycle)
+                address = int(dut.axi_w_awaddr.value)
+                assert len(others) < OTHER_AW_CYCLES, f"{job.label}: write ID {ident} to 0x{address:x} held on AW from cycle {others[0]} ahead of the record while AWREADY is held low"
+                return False
+
+            await poll_until(self.bench, record_offered, every=1, what="a record write address")
         else:
             records = (self.bench.host.cring_base, self.bench.host.cring_base + RECORD_BYTES * self.bench.host.cring_size)
             await poll_until(self.bench, lambda: any(txn.first_cycle is None for txn in self.recent((self.env.mem.w,), *records, {RECORD_WRITE_ID})), every=2, what="a record write with its data held")
@@ -590,7 +612,7 @@ class Round:
         say(case.bench, f"{self.tag}: start at cycle {case.env.cycle}")
         seq = case.sequence(self.tokens)
         follower_seq = case.sequence(VICTIM_TOKENS)
-        await self.stage.arm(self.queue, seq)
+        await self.stage.arm(self.queue, seq, follower_seq)
         self.victim = await self.stage.head_job(self.queue, seq, f"{self.tag}: head job", self.qtok)
         self.follower = await case.job(self.queue, follower_seq, f"{self.tag}: job behind it")
         self.jobs = (self.victim, self.follower)
