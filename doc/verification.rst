@@ -396,7 +396,7 @@ Every job is compared with the model, and the case fails on a second record, on 
      - Required status
    * - A write not yet issued, or issued and not yet answered
      - aborted
-   * - Last write response 16 or more edges before the abort, or the record offered to the write port before it
+   * - Last write response 16 or more edges before the abort, or the record offered on AW before the abort
      - the job's own status
    * - Last write response 0 to 15 edges before the abort
      - either
