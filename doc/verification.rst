@@ -445,7 +445,9 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
 
 The engine reads one descriptor ahead per ring, so with short jobs a ring often has no dispatchable head when its turn comes back, and the order falls back to plain round-robin. The weights case therefore slows its jobs, with 64 tokens at LANES=512 (32 at LANES=64) and read data offered in half of the cycles, so that a ring's next descriptor arrives before its next turn.
 
-``python3 -m pytest -q dv/tests/test_ring_control.py -n 2`` passed all 34 items (17 cases on both shipped builds) on 5bb5161 on 2026-12-21, in 742 s of wall time on an 8-core machine shared with other runs (load average 17 to 18). The default build simulated 259,000 cycles in 904 s of item time and the smallest build 379,000 cycles in 317 s, so the item times are not comparable with ``dv/durations.txt``. In every abort the engine completed a job without output writes as aborted, and a job whose writes had all returned with its own status. It completed the jobs caught with output writes in flight as aborted.
+On 2026-12-21, with the RTL of 1c63c52 (three descriptors read ahead per ring) and the tests of 5e1e62e, ``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_ring_control.py dv/tests/test_queue_control.py dv/tests/test_cross_cases.py dv/tests/test_abort_cases.py -k small- -n 2`` passed all 46 items in 177 s of wall time, and the first three files with ``-k default-`` passed all 38 items in 203 s, on an 8-core machine shared with other runs. The ring control items took 109 s of item time on the smallest build and 177 s on the default build. In every abort of the first three files, a job with a write not yet issued or answered completed aborted, and a job whose last write response came 20 or more edges before the abort completed with its own status. One job fell inside the 16-edge window (the job behind the head job in ``abort_swept_across_job_end`` on the default build, 9 edges after its last response), and it completed with its own status because its record was already offered on AW. The window itself is swept by the abort cases and the dispatch rule cases.
+
+The first default run on this RTL stopped ``control_with_record_waiting`` on the cycle watchdog while AWREADY was held low, with no record offered on AW. With the KV reads of the job behind the head job held during that stage, the case passes on both builds, and its check for another write waiting at AW did not fire.
 
 Dispatch rule cases
 ~~~~~~~~~~~~~~~~~~~
