@@ -387,18 +387,18 @@ Ring control cases
 
 ``dv/tests/test_ring_control.py`` pauses, drains and aborts a ring while the job at its head is in each step of its life, and checks what the interface specification gives for that step (Descriptor rings, Failed and aborted jobs, Ordering). Most cases are built from rounds. In a round a head job and a job behind it are announced on one ring and bystanders on the others, the head job is held in one step by the memory model, the control is written, and the hold is released 300 cycles later. A job announced after the control is checked too.
 
-Every job is compared with the model, and the case fails on a second record, on a JOBS_DONE count that differs from the descriptors announced, on ERR_INFO and ERR_TAG that do not name the last failing record in ring order, and on a ring that is not empty or still reads DRAINING or ABORTING at the end. The status an abort must give is taken from the bus log after the run, from the step the job was in at the abort:
+Every job is compared with the model, and the case fails on a second record, on a JOBS_DONE count that differs from the descriptors announced, on ERR_INFO and ERR_TAG that do not name the last failing record in ring order, and on a ring that is not empty or still reads DRAINING or ABORTING at the end. The status an abort must give is taken from the bus log after the run. The abort takes effect at the clock edge that ends its APB write, and the distance to the job's last write response is counted in edges from that response's B handshake to this edge. The last write response is that of the job's outputs, LSE and new rows, all of which must have been issued:
 
 .. list-table::
    :header-rows: 1
 
-   * - Step at the abort
+   * - Job at the abort
      - Required status
-   * - No output write offered within 16 cycles of the abort
+   * - A write not yet issued, or issued and not yet answered
      - aborted
-   * - Every output line written and every write response back, or the record offered to the write port
+   * - Last write response 16 or more edges before the abort, or the record offered on AW before the abort
      - the job's own status
-   * - Output writes in flight
+   * - Last write response 0 to 15 edges before the abort
      - either
 
 An aborted job must issue no transfer more than 16 cycles after the abort and none after its record, and its record must follow the last response of its KV reads, new-row reads, output writes and append writes. A pause must keep HEAD and every job not yet dispatched where they are. A drain must raise DRAINED only when every job announced before it has its record in the completion ring, and it must leave the ring paused with the job announced after it not started.
@@ -409,11 +409,11 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - Case
      - Stimulus and check
    * - ``control_of_queued_head``
-     - The head job's descriptor read is held while the ring is paused, drained or aborted. Then, without a hold, the ring is paused 150 cycles after the doorbell and aborted 1 and 300 cycles after it, which falls before, during and after dispatch. Two jobs on a paused ring are aborted and must complete aborted while the ring stays paused.
+     - The head job's descriptor read is held while the ring is paused, drained or aborted. Then, without a hold, the ring is paused 150 cycles after the doorbell and aborted 1 and 300 cycles after it, which falls before, during and after dispatch. Two jobs on a paused ring are aborted and must complete aborted, with their tags, while the ring stays paused. The case prints how many of the two were read ahead before the abort.
    * - ``abort_of_rejected_and_unreadable_descriptors``
      - An empty ring is drained and another aborted. A paused ring then holds an unknown opcode, a stale generation, a copy beyond half a frame, a descriptor whose read returns SLVERR and an attention job, and is aborted. The first three and the last must complete aborted, and the unreadable one with bus error and tag 0.
    * - ``repeated_requests_and_disabled_engine``
-     - A second abort while the first is in progress must take the jobs announced between the two requests, and a second drain must move the recorded tail. With CTRL.ENABLE clear, an abort must still complete its queued jobs, and a drain must wait until ENABLE is set again.
+     - A second abort while the first is in progress must take the jobs announced between the two requests, and a second drain must move the recorded tail. With CTRL.ENABLE clear, an abort must still complete its queued jobs, and a drain must wait until ENABLE is set again. No descriptor of the aborted ring may be read before the abort, and none of the drained ring before ENABLE is set.
    * - ``control_of_hazard_held_head``
      - The head job reads a sequence whose appending job on ring 0 has its append B responses held, so the head job may not dispatch. After the release it must see the appended rows.
    * - ``control_during_control_reads``
@@ -429,7 +429,7 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - ``controls_at_random_moments``
      - A pause round measures the cycles from a doorbell to the record's response. Five rounds then pause, drain or abort a ring picked at random, at a moment picked at random in that span, from a fixed seed.
    * - ``control_with_record_waiting``
-     - The head job's record waits with its W data held (pause, drain and abort), then with AWREADY held low (drain and abort).
+     - The head job's record waits with its W data held (pause, drain and abort), then with AWREADY held low (drain and abort). While AWREADY is low, the KV reads of the job behind it are held as well, so that its output writes cannot reach AW ahead of the record, and the case fails if another write waits at AW for 8 cycles.
    * - ``abort_with_records_waiting_for_ring_space``
      - The completion ring has four entries and is kept full. Eight jobs finish and wait for room, two more stay queued, and the ring is aborted. The eight must keep their own status and the two must complete aborted. A drain of jobs whose records have no room must not raise DRAINED until the host frees the ring.
    * - ``abort_of_invalidation_in_its_fence``
@@ -443,7 +443,9 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - ``weights_rewritten_while_busy``
      - Every ring holds 32 single-page jobs (D=64, G=8) at the default memory timing, with weights 3, 1, 1 and 1, which are rewritten to 1, 0, 2 and 4 once 24 jobs have read their Q. The dispatch order is taken from the Q reads. Over two rounds before the rewrite (after six warm-up dispatches), and two rounds that start 12 dispatches after it, each ring's count must lie between one round less and one round more than its weight allows, and no ring may take more dispatches in a row than its weight. Every ring is then aborted, and a job that had not read its Q must complete aborted without an output write.
 
-``python3 -m pytest -q dv/tests/test_ring_control.py -n 2`` passed all 34 items (17 cases on both shipped builds) on 5bb5161 on 2026-12-21, in 742 s of wall time on an 8-core machine shared with other runs (load average 17 to 18). The default build simulated 259,000 cycles in 904 s of item time and the smallest build 379,000 cycles in 317 s, so the item times are not comparable with ``dv/durations.txt``. In every abort the engine completed a job without output writes as aborted, and a job whose writes had all returned with its own status. It completed the jobs caught with output writes in flight as aborted.
+On 2026-12-21, with the RTL of 1c63c52 (three descriptors read ahead per ring) and the tests of 5e1e62e, ``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_ring_control.py dv/tests/test_queue_control.py dv/tests/test_cross_cases.py dv/tests/test_abort_cases.py -k small- -n 2`` passed all 46 items in 177 s of wall time, and the first three files with ``-k default-`` passed all 38 items in 203 s, on an 8-core machine shared with other runs. The ring control items took 109 s of item time on the smallest build and 177 s on the default build. In every abort of the first three files, a job with a write not yet issued or answered completed aborted, and a job whose last write response came 20 or more edges before the abort completed with its own status. One job fell inside the 16-edge window (the job behind the head job in ``abort_swept_across_job_end`` on the default build, 9 edges after its last response), and it completed with its own status because its record was already offered on AW. The window itself is swept by the abort cases and the dispatch rule cases.
+
+The first default run on this RTL stopped ``control_with_record_waiting`` on the cycle watchdog while AWREADY was held low, with no record offered on AW. With the KV reads of the job behind the head job held during that stage, the case passes on both builds, and its check for another write waiting at AW did not fire.
 
 Descriptor read-ahead cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -890,7 +892,7 @@ On the RTL of 66ac9bf two cases stopped on checker assertions, and both were fau
 Cross cases
 ~~~~~~~~~~~
 
-``dv/tests/test_cross_cases.py`` combines ring control, slot commits, decode errors and bus errors at the top level, where the earlier cases took them one at a time. Every job is compared with the model, and every descriptor must complete exactly once with the status that the specification gives for the stimulus. Every case runs on both builds.
+``dv/tests/test_cross_cases.py`` combines ring control, slot commits, decode errors and bus errors at the top level, where the earlier cases took them one at a time. Every job is compared with the model, and every descriptor must complete exactly once with the status that the specification gives for the stimulus. A dispatched attention job of an aborted ring follows the rule of the ring control cases above, unless it fails on its own, in which case it may complete with its own status. Every case runs on both builds.
 
 .. list-table::
    :header-rows: 1
@@ -900,7 +902,7 @@ Cross cases
    * - ``commits_against_abort_drain_and_pause``
      - Slot 1 cycles through three configurations while ring 2 is paused, toggled, drained and aborted. Jobs held by PAUSE across a commit must complete with stale slot. Jobs that race a commit must run with the configuration of the generation they name or complete with stale slot, and stale slot only when a commit fell between their doorbell and their record. Jobs announced after a drain request or an abort wait for PAUSE to clear, and jobs still queued when the ring was paused and then aborted must complete aborted, not stale.
    * - ``abort_of_rejected_descriptors_with_engine_disabled``
-     - With CTRL.ENABLE clear, ring 1 holds a stale attention job, a stale compress, an unknown opcode, a copy above half a frame, a valid job, a copy and an invalidation. None may complete until the ring is aborted, and then all must complete aborted while ENABLE is still clear. Jobs announced after the abort wait for ENABLE.
+     - With CTRL.ENABLE clear, ring 1 holds a stale attention job, a stale compress, an unknown opcode, a copy above half a frame, a valid job, a copy and an invalidation. None may complete until the ring is aborted, and then all must complete aborted while ENABLE is still clear. Jobs announced after the abort wait for ENABLE. No descriptor may be read before the abort, and none announced after it before ENABLE is set.
    * - ``abort_of_paused_ring_with_drain_waiting``
      - Three jobs are queued on a paused ring, a drain is requested, and the ring is aborted while the drain waits. The jobs must complete aborted, and DRAINED must not be raised while PAUSE is still set.
    * - ``abort_over_unreadable_descriptor``

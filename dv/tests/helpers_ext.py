@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, KV_READ_IDS, POISON, RECORD_WRITE_ID, Bench
+from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, KV_READ_IDS, OUTPUT_WRITE_ID, POISON, RECORD_WRITE_ID, Bench
 from sk_tb.env import TopEnv
 from sk_tb.host import (
     DESCRIPTOR_BYTES,
@@ -131,6 +131,57 @@ def record_write(bench, job):
     return max(writes, key=lambda txn: txn.done_cycle)
 
 
+# Abort status
+
+JOB_WRITE_IDS = {"output": OUTPUT_WRITE_ID, "lse": OUTPUT_WRITE_ID, "append": APPEND_WRITE_ID}
+
+
+def job_writes(bench, job):
+    """Output, LSE and append bursts that carry the model's writes of a job, issued from its doorbell on."""
+    found = []
+    for write in job.result.writes:
+        if write.kind in JOB_WRITE_IDS:
+            found += [txn for txn in bench.writes_of(write.address, write.length, ids={JOB_WRITE_IDS[write.kind]}) if txn.issue_cycle >= job.submitted and txn not in found]
+    return found
+
+
+def abort_statuses(bench, job, edge, writes=None):
+    """Statuses the model allows for a job whose ring was aborted, and the edges from its last write response to the abort.
+
+    edge is env.cycle read as soon as the APB write of the abort returns, which
+    is the number of the edge that ended the transfer. A B handshake logged at
+    done_cycle takes effect at edge done_cycle + 1 on the same count. The
+    distance is None when a write of the model's outputs, LSE or new rows was
+    not issued or not answered by that edge.
+    """
+    writes = job_writes(bench, job) if writes is None else writes
+    wanted = set()
+    for write in job.result.writes:
+        if write.kind in JOB_WRITE_IDS:
+            wanted |= set(range(write.address // LINE_BYTES, -(-write.end // LINE_BYTES)))
+    issued = {txn.addr // LINE_BYTES + beat for txn in writes for beat in range(txn.length)}
+    since = None
+    if writes and wanted <= issued and all(txn.done_cycle is not None and txn.done_cycle + 1 <= edge for txn in writes):
+        since = edge - max(txn.done_cycle + 1 for txn in writes)
+    return set(bench.engine.after_abort(job.result, since).statuses), since
+
+
+def descriptor_reads(bench, job):
+    """Reads of the job's ring slot from its doorbell on."""
+    address = bench.host.rings[job.queue] + DESCRIPTOR_BYTES * job.index
+    return [txn for txn in bench.reads_of(address, DESCRIPTOR_BYTES, ids={CONTROL_READ_ID}) if txn.issue_cycle >= job.submitted - DOORBELL_SLACK]
+
+
+def reads_while_disabled(bench, jobs, edge):
+    """Problems for descriptor reads offered at or before edge, the edge that ended a CTRL write setting ENABLE or an abort."""
+    problems = []
+    for job in jobs:
+        early = [txn for txn in descriptor_reads(bench, job) if txn.valid_cycle <= edge]
+        if early:
+            problems.append(f"{job.label}: descriptor read offered at cycle {early[0].valid_cycle} with ENABLE clear, before edge {edge}")
+    return problems
+
+
 def descriptor_arrival(bench, job):
     """Earliest cycle at which the job's descriptor beat can have reached the engine, and the read that carried it.
 
@@ -138,11 +189,7 @@ def descriptor_arrival(bench, job):
     slot is read again for the descriptor placed there after the ring wraps.
     """
     address = bench.host.rings[job.queue] + DESCRIPTOR_BYTES * job.index
-    reads = [
-        txn
-        for txn in bench.reads_of(address, DESCRIPTOR_BYTES, ids={CONTROL_READ_ID})
-        if txn.first_cycle is not None and txn.issue_cycle >= job.submitted - DOORBELL_SLACK
-    ]
+    reads = [txn for txn in descriptor_reads(bench, job) if txn.first_cycle is not None]
     assert reads, f"{job.label}: no read of its descriptor at 0x{address:x} in the bus log"
     read = min(reads, key=lambda txn: txn.issue_cycle)
     return read.first_cycle + (address - (read.addr & ~(LINE_BYTES - 1))) // LINE_BYTES, read
