@@ -176,6 +176,9 @@ class WritePortConfig:
     w_ahead_limit: int = 256
     require_bready: bool = True
 
+    # Called with the cycle number, AWREADY stays low in every cycle for which it returns True
+    awready_hold: object = None
+
 
 @dataclass
 class ErrorRange:
@@ -648,6 +651,13 @@ class AxiWritePort(_Port):
                 burst.holds = self.system.holds(self.name, "write", txn.addr, txn.end_addr)
                 self.b_queues.setdefault(txn.id, deque()).append(burst)
 
+    def waiting_address(self):
+        """(ID, address, beats, first cycle) of an address offered on AW and not yet accepted, or None."""
+        if self._aw_hold is None:
+            return None
+        ident, addr, length = self._aw_hold[:3]
+        return ident, addr, length + 1, self._aw_since
+
     def _w_held(self):
         """Refuse W beats for a held ID, and W beats ahead of their address while any ID is held."""
         if not self.hold_w_ids:
@@ -679,6 +689,8 @@ class AxiWritePort(_Port):
     def _plan(self, cycle):
         config = self.config
         awready = int(self.outstanding < config.max_outstanding and (config.awready_stall == 0 or self.rng.random() >= config.awready_stall))
+        if config.awready_hold is not None and config.awready_hold(cycle):
+            awready = 0
         wready = int(
             len(self.w_beats) < config.w_ahead_limit
             and not self._w_held()
