@@ -233,17 +233,29 @@ async def abort_held_at(case, let_through, where):
     done, held = await case.hold_across_abort(gate)
     region = case.region(held[0], descriptor)
     case.say(f"held address is in the {region} region")
-    return done, region
+    return done, region, held
+
+
+def report_held(case, done, held):
+    """Log when the held burst got its address handshake, its first data beat and its response."""
+    burst = next((txn for txn in case.writes() if txn.addr == held[0]), None)
+    if burst is None:
+        case.problem(f"the held address 0x{held[0]:x} was never accepted")
+        return
+    first = "none" if burst.first_cycle is None else f"{burst.first_cycle - done:+d}"
+    response = "none" if burst.done_cycle is None else f"{burst.done_cycle - done:+d}"
+    case.say(f"held burst accepted at {burst.issue_cycle - done:+d}, first W beat at {first}, response at {response}, after the abort")
 
 
 async def run_position(dut, seed, name, choose):
     case = await start_case(dut, seed, name)
     regions = await case.order()
     let_through, wanted_region = choose(regions)
-    done, region = await abort_held_at(case, let_through, f"after {let_through} of {len(regions)} write bursts")
+    done, region, held = await abort_held_at(case, let_through, f"after {let_through} of {len(regions)} write bursts")
     if region != wanted_region:
         case.problem(f"the held address is in the {region} region, expected {wanted_region}, so the case was not produced")
     await case.settle(Status.ABORTED, done)
+    report_held(case, done, held)
     await case.finish()
 
 
