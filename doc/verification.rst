@@ -535,6 +535,49 @@ The error trials run with 40 to 64 cycles of read latency and 8 to 32 cycles of 
 
 ``python3 -m pytest -q dv/tests/test_bus_errors.py -n 2`` ran the 22 items (11 cases on both shipped builds) on the RTL of 66ac9bf on 2026-12-21, in 574 s of wall time on a machine loaded to 14 to 18 by other runs. The cases simulated 13,000 to 26,000 cycles on the default build and 14,000 to 70,000 on the smallest build. Three items failed, because a failed job went on issuing requests. After an error on the first beat of the first Q or new-row burst, the job still issued the control reads it had handed to the read channel, 100 to 480 cycles after the failing burst. After an error response to an output or LSE burst, the job still wrote the rest of its output, up to 1,500 cycles later. The read channel now drops a cancelled context's requests that have not reached AR, and finalize stops offering a job's bursts once one of its own writes fails. Errors on K, V, table line and row writes stopped the job's requests within the allowance before these fixes, and every record followed the job's last data transfer. The engine reads one descriptor and one table line per burst, so for these clients the three positions are three single-beat bursts. A record is one beat, and the LSE of 48 rows is one burst of three beats. A failed copy or compress goes on with up to four copy bursts after the error, which the specification does not forbid.
 
+Command error cases
+~~~~~~~~~~~~~~~~~~~
+
+A copy or compress command that meets an error response must stop by the rule that the interface specification gives for it (Failed and aborted jobs, Ordering). ``dv/tests/test_command_errors.py`` checks this rule with one failing read beat or write burst per trial. A clean run of the command first gives its bursts on the bus log (copy reads on read port 1 with ID 15, copy writes with ID 3). The command is then announced again on ring 0 with a new destination frame, once a 1,024-token attention job on ring 1 has started its KV reads, so that the other context runs across the error. The memory model answers one beat of the chosen read burst with SLVERR or DECERR and 0xA5 in every byte, or it answers the chosen write burst as a whole.
+
+The error goes on the first beat of the first burst, a middle beat of the middle burst, or the last beat of the burst three quarters of the way through the command, and on a write the whole burst fails. The last beat of the last burst has a case of its own. A compress that falls back to raw planes reads and writes every line twice, so its error is armed only after the earlier bursts over the same line have been accepted.
+
+A trial fails when any of the following is seen:
+
+- the error lands on another burst or beat than the clean run gave, in which case the trial was not produced,
+- a read or write address of the command is offered (VALID raised) more than 64 cycles after the error handshake, which is the failing read beat or the B response,
+- an accepted write burst lacks W beats or its response, or a read burst lacks its last beat,
+- the command does not complete exactly once, with bus error and its own tag, or its record is offered before the last response of its bursts,
+- ERR_INFO, ERR_TAG or the ERROR interrupt do not name the command,
+- the attention job does not run across the error (first KV read before it, record after it), or it differs from the model in any bit,
+- the next short copy (40 K and 24 V lines) or, after a compress, the next compress of the same source, fails or differs from the model.
+
+The last check shows that no later destination holds a beat of the failed command. The model completes a failed command with bus error and treats its whole destination frame as unspecified, and the bus memory is compared with the model's at the end of every case. Note that the interface specification gives no values for word 3 of a failed compress record (result_format, k_lines and v_lines), so the cases do not check that word.
+
+The copy moves both planes of a frame (512 lines each). The compress slot has D=128 (64 on the smallest build), G=1 and P=64, and its source holds normally distributed BF16 values. The fallback source holds random bit patterns without NaN or infinity, which no Rice stream shortens.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``copy_read_errors``
+     - Six trials on copy reads, one per position and response, then a clean copy.
+   * - ``copy_write_errors``
+     - The same on copy writes.
+   * - ``compress_read_errors``
+     - The same on compress reads.
+   * - ``compress_write_errors``
+     - The same on compress writes.
+   * - ``errors_on_the_last_transfer``
+     - The last read beat and the last write response of a copy and of a compress, where nothing is left to stop. The responses alternate.
+   * - ``errors_with_ready_held``
+     - AWREADY is held low from the address handshake of the failing burst until 200 cycles after its response, on the first copy write. ARREADY of read port 1 is held the same way on a middle compress read, in the V plane.
+   * - ``compress_fallback_errors``
+     - A compress that falls back to raw planes fails at each position of its reads and of its writes, in the compressed pass and in the raw pass. The responses alternate.
+   * - ``copy_after_raw_fallback``
+     - A short copy follows a clean compress that fell back to raw planes, and then one whose first read failed.
+
 Codec and arithmetic limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

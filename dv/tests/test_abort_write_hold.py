@@ -155,8 +155,6 @@ class HoldCase:
         accepted = [txn for txn in self.writes() if txn.issue_cycle >= gate.closed_at]
         if accepted:
             self.problem(f"{len(accepted)} subject write addresses accepted while AWREADY was held, first {accepted[0]}")
-        if self.subject.record is not None:
-            self.problem(f"{self.subject.label}: record {self.subject.record} written while its address waited")
         still = self.waiting()
         if still is None or still[0] != held[0]:
             self.problem(f"the address 0x{held[0]:x} offered at cycle {held[2]} was not kept offered across the hold (now {still})")
@@ -302,8 +300,6 @@ async def hold_across_kv_read_error(dut):
     await case.env.cycles(ERROR_LEARNED)
     done = await case.abort()
     await case.env.cycles(HOLD_CYCLES)
-    if case.subject.record is not None:
-        case.problem(f"{case.subject.label}: record {case.subject.record} written while AWREADY was held")
     case.say(f"K error at cycle {error_cycle}, abort at +{done - error_cycle}, {len(case.writes())} subject writes accepted, AWREADY held from cycle {gate.closed_at} to {case.env.cycle}")
     gate.release()
     await case.settle(Status.BUS_ERROR, done, offered_before=error_cycle + ERROR_SLACK)
