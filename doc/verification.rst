@@ -578,6 +578,55 @@ The copy moves both planes of a frame (512 lines each). The compress slot has D=
    * - ``copy_after_raw_fallback``
      - A short copy follows a clean compress that fell back to raw planes, and then one whose first read failed.
 
+The interface specification gives the same stop rule for an aborted attention job, and ``dv/tests/test_abort_write_hold.py`` checks it while the job's writes wait for AWREADY. The job on ring 0 has 64 rows (8 query tokens, G=8) over 48 tokens with D=256 (64 on the smallest build), and a 160-token decode of another sequence runs on ring 1 in the other context. A clean run of the same job gives the order of its write bursts, which is the LSE burst and then the output bursts on both builds. The write port model then holds AWREADY low as soon as the job has had a set number of addresses accepted, so that the hold starts on the LSE burst (``hold_on_lse_burst``), before the first output burst (``hold_before_first_output_burst``) or between two output bursts (``hold_between_output_bursts``). The ring is aborted 40 cycles after the job's next address is offered, and AWREADY is released 300 cycles after the abort. The job must complete aborted, and its offered address must stay offered through the hold. It may offer no other write address more than 16 cycles after the abort, as in the ring control cases, and none after its record. Every burst it issued must have all its data beats and its response before the record. In ``hold_across_kv_read_error`` AWREADY is held from the job's start, the first beat of its K plane fails with SLVERR, and the ring is aborted 100 cycles after that beat. That job failed before the abort, so it must keep bus error and offer no write address later than 64 cycles after the error. In every case the decode on ring 1 must match the model bit for bit, and a job announced on ring 0 after the abort must succeed.
+
+Both files were run on the RTL of 1c63c52 on 2026-12-21 with ``SK_BUILD_JOBS=2 python3 -m pytest -q <file> -k "small-" -n 2``, and with ``-k "default-"`` for the default build, on an 8-core machine shared with other runs (load average 10 to 12). The times are the simulator's real time from the cocotb summary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Smallest build
+     - Default build
+   * - ``copy_read_errors``
+     - passed, 57 s
+     - passed, 35 s
+   * - ``copy_write_errors``
+     - passed, 61 s
+     - passed, 36 s
+   * - ``compress_read_errors``
+     - passed, 50 s
+     - passed, 63 s
+   * - ``compress_write_errors``
+     - passed, 52 s
+     - passed, 44 s
+   * - ``errors_on_the_last_transfer``
+     - passed, 52 s
+     - passed, 39 s
+   * - ``errors_with_ready_held``
+     - passed, 19 s
+     - passed, 18 s
+   * - ``compress_fallback_errors``
+     - passed, 54 s
+     - passed, 69 s
+   * - ``copy_after_raw_fallback``
+     - passed, 17 s
+     - passed, 16 s
+   * - ``hold_on_lse_burst``
+     - passed, 20 s
+     - passed, 18 s
+   * - ``hold_before_first_output_burst``
+     - passed, 18 s
+     - failed, 21 s
+   * - ``hold_between_output_bursts``
+     - passed, 21 s
+     - failed, 19 s
+   * - ``hold_across_kv_read_error``
+     - passed, 7 s
+     - passed, 8 s
+
+In the 37 command error trials of each build, the default build offered no copy address after the error handshake, and the smallest build offered one, 3 cycles after it. The record was offered 11 to 448 cycles after the error on the smallest build and 11 to 723 cycles on the default build. In the write-hold cases the engine sent the data beats of the held burst ahead of its address, 44 cycles before the abort, which AXI allows. On the default build the two failing cases held a 24-beat output burst that ends at a 4 KiB boundary. Once it was accepted, the engine offered the 40-beat burst that continues the same output past the boundary, 301 cycles after the abort, although its address had not been offered when the abort arrived. On the smallest build the same held burst was the job's last write. The aborted job's record came 600 to 2,000 cycles after the abort, and its cycles field was within 4% of the clean run's, so the abort did not shorten the rest of the job's work.
+
 Codec and arithmetic limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
