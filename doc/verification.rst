@@ -753,6 +753,98 @@ The error trials run with 40 to 64 cycles of read latency and 8 to 32 cycles of 
 
 ``python3 -m pytest -q dv/tests/test_bus_errors.py -n 2`` ran the 22 items (11 cases on both shipped builds) on the RTL of 66ac9bf on 2026-12-21, in 574 s of wall time on a machine loaded to 14 to 18 by other runs. The cases simulated 13,000 to 26,000 cycles on the default build and 14,000 to 70,000 on the smallest build. Three items failed, because a failed job went on issuing requests. After an error on the first beat of the first Q or new-row burst, the job still issued the control reads it had handed to the read channel, 100 to 480 cycles after the failing burst. After an error response to an output or LSE burst, the job still wrote the rest of its output, up to 1,500 cycles later. The read channel now drops a cancelled context's requests that have not reached AR, and finalize stops offering a job's bursts once one of its own writes fails. Errors on K, V, table line and row writes stopped the job's requests within the allowance before these fixes, and every record followed the job's last data transfer. The engine reads one descriptor and one table line per burst, so for these clients the three positions are three single-beat bursts. A record is one beat, and the LSE of 48 rows is one burst of three beats. A failed copy or compress goes on with up to four copy bursts after the error, which the specification does not forbid.
 
+Command error cases
+~~~~~~~~~~~~~~~~~~~
+
+A copy or compress command that meets an error response must stop by the rule that the interface specification gives for it (Failed and aborted jobs, Ordering). ``dv/tests/test_command_errors.py`` checks this rule with one failing read beat or write burst per trial. A clean run of the command first gives its bursts on the bus log (copy reads on read port 1 with ID 15, copy writes with ID 3). The command is then announced again on ring 0 with a new destination frame, once a 1,024-token attention job on ring 1 has started its KV reads, so that the other context runs across the error. The memory model answers one beat of the chosen read burst with SLVERR or DECERR and 0xA5 in every byte, or it answers the chosen write burst as a whole.
+
+The error goes on the first beat of the first burst, a middle beat of the middle burst, or the last beat of the burst three quarters of the way through the command, and on a write the whole burst fails. The last beat of the last burst has a case of its own. A compress that falls back to raw planes reads and writes every line twice, so its error is armed only after the earlier bursts over the same line have been accepted.
+
+A trial fails when any of the following is seen:
+
+- the error lands on another burst or beat than the clean run gave, in which case the trial was not produced,
+- a read or write address of the command is offered (VALID raised) more than 64 cycles after the error handshake, which is the failing read beat or the B response,
+- an accepted write burst lacks W beats or its response, or a read burst lacks its last beat,
+- the command does not complete exactly once, with bus error and its own tag, or its record is offered before the last response of its bursts,
+- ERR_INFO, ERR_TAG or the ERROR interrupt do not name the command,
+- the attention job does not run across the error (first KV read before it, record after it), or it differs from the model in any bit,
+- the next short copy (40 K and 24 V lines) or, after a compress, the next compress of the same source, fails or differs from the model.
+
+The last check shows that no later destination holds a beat of the failed command. The model completes a failed command with bus error and treats its whole destination frame as unspecified, and the bus memory is compared with the model's at the end of every case. Note that the interface specification gives no values for word 3 of a failed compress record (result_format, k_lines and v_lines), so the cases do not check that word.
+
+The copy moves both planes of a frame (512 lines each). The compress slot has D=128 (64 on the smallest build), G=1 and P=64, and its source holds normally distributed BF16 values. The fallback source holds random bit patterns without NaN or infinity, which no Rice stream shortens.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``copy_read_errors``
+     - Six trials on copy reads, one per position and response, then a clean copy.
+   * - ``copy_write_errors``
+     - The same on copy writes.
+   * - ``compress_read_errors``
+     - The same on compress reads.
+   * - ``compress_write_errors``
+     - The same on compress writes.
+   * - ``errors_on_the_last_transfer``
+     - The last read beat and the last write response of a copy and of a compress, where nothing is left to stop. The responses alternate.
+   * - ``errors_with_ready_held``
+     - AWREADY is held low from the address handshake of the failing burst until 200 cycles after its response, on the first copy write. ARREADY of read port 1 is held the same way on a middle compress read, in the V plane.
+   * - ``compress_fallback_errors``
+     - A compress that falls back to raw planes fails at each position of its reads and of its writes, in the compressed pass and in the raw pass. The responses alternate.
+   * - ``copy_after_raw_fallback``
+     - A short copy follows a clean compress that fell back to raw planes, and then one whose first read failed.
+
+The interface specification gives the same stop rule for an aborted attention job, and ``dv/tests/test_abort_write_hold.py`` checks it while the job's writes wait for AWREADY. The job on ring 0 has 64 rows (8 query tokens, G=8) over 48 tokens with D=256 (64 on the smallest build), and a 160-token decode of another sequence runs on ring 1 in the other context. A clean run of the same job gives the order of its write bursts, which is the LSE burst and then the output bursts on both builds. The write port model then holds AWREADY low as soon as the job has had a set number of addresses accepted, so that the hold starts on the LSE burst (``hold_on_lse_burst``), before the first output burst (``hold_before_first_output_burst``) or between two output bursts (``hold_between_output_bursts``). The ring is aborted 40 cycles after the job's next address is offered, and AWREADY is released 300 cycles after the abort. The job must complete aborted, and its offered address must stay offered through the hold. It may offer no other write address more than 16 cycles after the abort, as in the ring control cases, and none after its record. Every burst it issued must have all its data beats and its response before the record. In ``hold_across_kv_read_error`` AWREADY is held from the job's start, the first beat of its K plane fails with SLVERR, and the ring is aborted 100 cycles after that beat. That job failed before the abort, so it must keep bus error and offer no write address later than 64 cycles after the error. In every case the decode on ring 1 must match the model bit for bit, and a job announced on ring 0 after the abort must succeed.
+
+Both files were run on the RTL of 1c63c52 on 2026-12-21 with ``SK_BUILD_JOBS=2 python3 -m pytest -q <file> -k "small-" -n 2``, and with ``-k "default-"`` for the default build, on an 8-core machine shared with other runs (load average 10 to 12). The times are the simulator's real time from the cocotb summary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Smallest build
+     - Default build
+   * - ``copy_read_errors``
+     - passed, 57 s
+     - passed, 35 s
+   * - ``copy_write_errors``
+     - passed, 61 s
+     - passed, 36 s
+   * - ``compress_read_errors``
+     - passed, 50 s
+     - passed, 63 s
+   * - ``compress_write_errors``
+     - passed, 52 s
+     - passed, 44 s
+   * - ``errors_on_the_last_transfer``
+     - passed, 52 s
+     - passed, 39 s
+   * - ``errors_with_ready_held``
+     - passed, 19 s
+     - passed, 18 s
+   * - ``compress_fallback_errors``
+     - passed, 54 s
+     - passed, 69 s
+   * - ``copy_after_raw_fallback``
+     - passed, 17 s
+     - passed, 16 s
+   * - ``hold_on_lse_burst``
+     - passed, 20 s
+     - passed, 18 s
+   * - ``hold_before_first_output_burst``
+     - passed, 18 s
+     - failed, 21 s
+   * - ``hold_between_output_bursts``
+     - passed, 21 s
+     - failed, 19 s
+   * - ``hold_across_kv_read_error``
+     - passed, 7 s
+     - passed, 8 s
+
+In the 37 command error trials of each build, the default build offered no copy address after the error handshake, and the smallest build offered one, 3 cycles after it. The record was offered 11 to 448 cycles after the error on the smallest build and 11 to 723 cycles on the default build. In the write-hold cases the engine sent the data beats of the held burst ahead of its address, 44 cycles before the abort, which AXI allows. On the default build the two failing cases held a 24-beat output burst that ends at a 4 KiB boundary. Once it was accepted, the engine offered the 40-beat burst that continues the same output past the boundary, 301 cycles after the abort, although its address had not been offered when the abort arrived. On the smallest build the held burst was the job's last write in both cases. The aborted job's record came 600 to 2,000 cycles after the abort, and its cycles field was within 4% of the clean run's, so the abort did not shorten the rest of the job's work.
+
 Codec and arithmetic limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
