@@ -1,5 +1,6 @@
 """Descriptor read-ahead and weighted shares"""
 
+import os
 from collections import defaultdict
 
 import cocotb
@@ -9,7 +10,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from helpers_ext import final_check, frame_span, head_dim_for_build, poll_until, service_until, start_bench
 
 from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
-from sk_tb.bench import CONTROL_READ_ID, KV_READ_IDS, RECORD_WRITE_ID, build_params, targets_apply
+from sk_tb.bench import CONTROL_READ_ID, KV_READ_IDS, RECORD_WRITE_ID
 from sk_tb.env import streaming_read_config
 from sk_tb.host import (
     CTRL_ENABLE,
@@ -33,6 +34,7 @@ from sk_tb.host import (
     RING_CTRL_PAUSE,
     RING_HEAD,
     RING_SIZE,
+    RING_STATUS,
     RING_STATUS_ABORTING,
     RING_STATUS_DRAINING,
     RING_STATUS_EMPTY,
@@ -43,9 +45,9 @@ from sk_tb.host import (
     Status,
     ring_register,
 )
-from sk_tb.runner import run_cocotb, sim_cases
+from sk_tb.runner import case_builds, cocotb_tests, named_build, run_cocotb
 
-DESC_AHEAD = 4
+DESC_AHEAD = 3
 JOB_TABLE_ENTRIES = 8
 PAGE_TOKENS = 16
 LONG_TOKENS = 1024
@@ -55,26 +57,36 @@ QUIET_CYCLES = 800
 HOLD_CYCLES = 1200
 ENABLE_SLACK = 4
 DRAIN_END_SWEEP = 14
+STATUS_PHASES = 8
 
 # Weighted round-robin
 FIRST_WEIGHTS = (3, 1, 1, 1)
 SECOND_WEIGHTS = (1, 2, 4, 8)
 SHARE_TOLERANCE = 0.05
 SHARE_RING_LOG2 = 6
-SHORT_WINDOW = 210
-LONG_WINDOW = 60
-LONG_WINDOW_OTHER_BUILDS = 30
+SHARE_WINDOW = 210
+DISPATCH_ALLOWANCE = 40_000
 SHORT_BACKLOG = 24
 LONG_BACKLOG = 10
 SHORT_FEED_GAP = 64
 LONG_FEED_GAP = 1024
 REPORT_EVERY = 30
 
+# Keep the long-job share case out of make test, because it simulates about two million cycles on the default build
+REGRESS_ONLY = ("weight_shares_long_jobs",)
+REGRESS_TIMEOUT = 4 * 3600
+
 # Descriptor reads answered after one cycle, so that a read beyond TAIL would show at once
 FAST_READS = ReadPortConfig(latency=1)
 STEP_RING_LOG2 = (1, 2, 3, 4)
 STEP_JOBS = (5, 7, 9, 12)
 FIRST_RING_JOBS = 3
+
+# Turns from reset, with ring 1 running out before its weight is used
+TURN_WEIGHTS = (2, 3, 3, 1)
+TURN_JOBS = (4, 1, 4, 4)
+TURN_ORDER = (0, 0, 1, 2, 2, 2, 3, 0)
+SKIP_WEIGHT = 2
 
 
 def say(bench, text):
@@ -115,11 +127,13 @@ class AheadCase:
 
     # Announcement
 
-    async def place(self, queue, label, seq=None, model=True, record_tag=None, generation=None):
+    async def place(self, queue, label, seq=None, model=True, record_tag=None, generation=None, **fields):
         seq = self.shared if seq is None else seq
         descriptor = self.bench.attention(seq, 0, self.rng)
         if generation is not None:
             descriptor.generation = generation
+        for name, value in fields.items():
+            setattr(descriptor, name, value)
         job = await self.bench.submit(queue, descriptor, label=label, model=model, doorbell=False, record_tag=record_tag)
         job.seq = seq
         job.slot_address = self.host.rings[queue] + DESCRIPTOR_BYTES * job.index
@@ -374,7 +388,7 @@ class ShareRun(AheadCase):
             await self.env.cycles(self.gap)
 
     async def wait_dispatches(self, count, after=0):
-        deadline = self.env.cycle + 4_000_000
+        deadline = self.env.cycle + DISPATCH_ALLOWANCE * count
         while sum(1 for job in self.order if job.q_read > after) < count:
             assert self.env.cycle < deadline, f"{count} dispatches not seen"
             await self.env.cycles(256)
@@ -469,13 +483,89 @@ async def weight_shares(dut, seed, tokens, window, backlog, gap, finish_by_abort
 
 @cocotb.test()
 async def weight_shares_single_page(dut):
-    await weight_shares(dut, 401, PAGE_TOKENS, SHORT_WINDOW, SHORT_BACKLOG, SHORT_FEED_GAP, finish_by_abort=False)
+    await weight_shares(dut, 401, PAGE_TOKENS, SHARE_WINDOW, SHORT_BACKLOG, SHORT_FEED_GAP, finish_by_abort=False)
 
 
 @cocotb.test()
 async def weight_shares_long_jobs(dut):
-    window = LONG_WINDOW if targets_apply(build_params()) else LONG_WINDOW_OTHER_BUILDS
-    await weight_shares(dut, 402, LONG_TOKENS, window, LONG_BACKLOG, LONG_FEED_GAP, finish_by_abort=True)
+    await weight_shares(dut, 402, LONG_TOKENS, SHARE_WINDOW, LONG_BACKLOG, LONG_FEED_GAP, finish_by_abort=True)
+
+
+async def release_together(case, rings):
+    """Read the heads of paused rings ahead, clear PAUSE with ENABLE clear, then set ENABLE in one write."""
+    env = case.env
+    await env.cycles(READ_SETTLE)
+    await env.apb.write(REG_CTRL, 0)
+    for queue in rings:
+        await case.control(queue, 0)
+    await env.cycles(READ_SETTLE // 4)
+    jobs = [job for job in case.announced if job.queue in rings and job.record is None]
+    case.check_not_started(jobs, "before ENABLE was set again")
+    read = [len(case.read_slots([job for job in jobs if job.queue == queue])) for queue in rings]
+    say(case.bench, f"rings {list(rings)}: {read} descriptors read ahead when ENABLE is set")
+    if 0 in read:
+        case.problems.append(f"rings {list(rings)} had {read} descriptors read ahead, so not every ring had a head ready")
+    await env.apb.write(REG_CTRL, CTRL_ENABLE)
+    await service_until(case.bench, lambda: all(job.record is not None for job in jobs), what=f"the jobs of rings {list(rings)}")
+    case.scan_q_reads()
+    started = sorted((job for job in jobs if getattr(job, "q_read", None) is not None), key=lambda job: job.q_read)
+    return [job.queue for job in started]
+
+
+@cocotb.test()
+async def round_robin_turns(dut):
+    case = await start_case(dut, 412, read_config=FAST_READS)
+    env, bench = case.env, case.bench
+
+    # Take the first turns after reset with a head ready on every ring
+    for queue in range(RING_COUNT):
+        await env.apb.write(ring_register(queue, RING_WEIGHT), TURN_WEIGHTS[queue])
+        await case.control(queue, RING_CTRL_PAUSE)
+    for queue in range(RING_COUNT):
+        await case.jobs(queue, TURN_JOBS[queue], f"ring {queue} turn job")
+    order = await release_together(case, range(RING_COUNT))
+    first = tuple(order[: len(TURN_ORDER)])
+    say(bench, f"weights {TURN_WEIGHTS} with {TURN_JOBS} jobs: dispatch order {''.join(map(str, order))}")
+    if first != TURN_ORDER:
+        case.problems.append(f"first dispatches after reset from rings {first}, expected {TURN_ORDER}")
+
+    # Give ring 0 a rejected and an unreadable head, each of which takes one dispatch of its turn
+    for queue in (0, 1):
+        await env.apb.write(ring_register(queue, RING_WEIGHT), SKIP_WEIGHT)
+        await case.control(queue, RING_CTRL_PAUSE)
+    skipped = []
+    errors = []
+    for number in range(4):
+        if number == 0:
+            job = await case.place(0, "ring 0 head with qtok 0", qtok=0)
+            bench.expect_status(job, Status.BAD_DESCRIPTOR)
+        elif number == 2:
+            address = case.host.rings[0] + DESCRIPTOR_BYTES * case.host.tails[0]
+            errors.append(env.mem.inject_error(address, DESCRIPTOR_BYTES, write=False, port="r0", ids={CONTROL_READ_ID}))
+            job = await case.place(0, "ring 0 unreadable head", model=False, record_tag=0)
+            job.result = bench.engine.unreadable(0, job.index)
+        else:
+            job = await case.place(0, f"ring 0 job {number}")
+        skipped.append(job)
+    await case.announce(0)
+    await case.jobs(1, 4, "ring 1 job")
+    order = await release_together(case, (0, 1))
+    for error in errors:
+        env.mem.remove_error(error)
+    say(bench, f"ring 0 heads {[job.label for job in skipped]}: dispatch order {''.join(map(str, order))}")
+    runs = []
+    for queue in order:
+        if runs and runs[-1][0] == queue:
+            runs[-1][1] += 1
+        else:
+            runs.append([queue, 1])
+    if any(queue == 0 and length != 1 for queue, length in runs) or any(length > SKIP_WEIGHT for _, length in runs):
+        case.problems.append(f"dispatch runs {runs} with weight {SKIP_WEIGHT} on both rings, expected ring 0 to take one job per turn beside its rejected or unreadable head")
+    for job in skipped[::2]:
+        expected = Status.BAD_DESCRIPTOR if job is skipped[0] else Status.BUS_ERROR
+        if job.record.status != expected or case.started(job):
+            case.problems.append(f"{job.label}: {job.record.status_name}, expected {expected.name} without dispatch")
+    await case.finish("round-robin turns")
 
 
 # Read-ahead rules
@@ -907,22 +997,26 @@ async def pause_and_drain_together(dut):
 
 
 class EdgeWatch:
-    """Edges at which CTRL writes of one ring end and at which irq is first seen high, counted on the pins.
+    """Edges at which CTRL writes of one ring end, STATUS reads return and irq is first seen high, counted on the pins.
 
     Values sampled in the read-only phase after edge n were driven after edge n, so a transfer
     seen complete there ends at edge n + 1, and irq seen high there was raised at edge n or earlier.
+    Read data seen there shows the registers after edge n - 1 or edge n, the first edges that can sample the address.
     """
 
     def __init__(self, dut, queue):
         self.dut = dut
         self.address = ring_register(queue, RING_CTRL)
+        self.status_address = ring_register(queue, RING_STATUS)
         self.edge = 0
         self.writes = []
+        self.reads = []
         self.irq_edge = None
         self.task = cocotb.start_soon(self.run())
 
     def arm(self):
         self.writes = []
+        self.reads = []
         self.irq_edge = None
 
     async def run(self):
@@ -931,14 +1025,36 @@ class EdgeWatch:
             await RisingEdge(dut.clk)
             await ReadOnly()
             self.edge += 1
-            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value) and int(dut.apb_pwrite.value):
-                if int(dut.apb_paddr.value) == self.address:
+            irq = bool(int(dut.irq.value))
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value):
+                address = int(dut.apb_paddr.value)
+                if int(dut.apb_pwrite.value) and address == self.address:
                     self.writes.append((self.edge + 1, int(dut.apb_pwdata.value)))
-            if self.irq_edge is None and int(dut.irq.value):
+                elif not int(dut.apb_pwrite.value) and address == self.status_address:
+                    self.reads.append((self.edge, int(dut.apb_prdata.value), irq))
+            if self.irq_edge is None and irq:
                 self.irq_edge = self.edge
 
     def stop(self):
         self.task.cancel()
+
+
+def check_drain_end_reads(case, watch, what):
+    """DRAINING, PAUSED and DRAINED change at one edge, as seen by STATUS reads and irq; return 1 when DRAINING was seen to clear."""
+    irq_edge = watch.irq_edge if watch.irq_edge is not None else 1 << 62
+    values = []
+    for edge, value, irq in watch.reads:
+        draining = bool(value & RING_STATUS_DRAINING)
+        paused = bool(value & RING_STATUS_PAUSED)
+        values.append(f"{edge}:0x{value:x}")
+        if draining == paused:
+            case.problems.append(f"{what}: STATUS 0x{value:x} returned at edge {edge}, DRAINING and PAUSED change at different edges")
+        if not draining and not irq:
+            case.problems.append(f"{what}: STATUS 0x{value:x} returned at edge {edge} with DRAINING clear, but DRAINED raised only at edge {irq_edge}")
+        if draining and irq_edge <= edge - 1:
+            case.problems.append(f"{what}: STATUS 0x{value:x} returned at edge {edge} with DRAINING set, but DRAINED raised at edge {irq_edge}")
+    say(case.bench, f"{what}: DRAINED at edge {irq_edge}, STATUS reads {' '.join(values)}")
+    return int(any(value & RING_STATUS_DRAINING for _, value, _ in watch.reads) and not watch.reads[-1][1] & RING_STATUS_DRAINING)
 
 
 @cocotb.test()
@@ -972,8 +1088,8 @@ async def drain_end_against_pause_write(dut):
         outcomes.append(offset)
         say(bench, f"drain end sweep {delay}: PAUSE cleared at edge {cleared}, DRAINED at edge {watch.irq_edge}, CTRL 0x{control:x} after")
 
-        # Accept either outcome one edge after DRAINED shows, because the edge at which a CTRL write takes effect is not given
-        wanted = offset <= 0 if offset != 1 else bool(control & RING_CTRL_PAUSE)
+        # Keep PAUSE for a write that ends at the drain's end or one edge later
+        wanted = offset <= 1
         if bool(control & RING_CTRL_PAUSE) != wanted:
             case.problems.append(f"CTRL 0x{control:x} after a PAUSE-clearing write ended {cleared - watch.irq_edge} edges after the drain ended, expected PAUSE {int(wanted)}")
 
@@ -981,15 +1097,56 @@ async def drain_end_against_pause_write(dut):
         await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + queue))
         await case.control(queue, 0)
         await service_until(bench, lambda: job.record is not None, what=f"drain end sweep {delay}: the record")
-    watch.stop()
     say(bench, f"PAUSE-clearing writes ended at {sorted(set(outcomes))} edges from the end of the drain")
-    if 0 not in outcomes:
-        case.problems.append(f"no PAUSE-clearing write ended at the edge that ended the drain (offsets {sorted(set(outcomes))}), so the same-cycle rule was not reached")
+    missed = [offset for offset in (0, 1, 2) if offset not in outcomes]
+    if missed:
+        case.problems.append(f"no PAUSE-clearing write ended {missed} edges after the drain ended (offsets {sorted(set(outcomes))}), so the edges of the rule were not all reached")
+
+    # Poll STATUS across the end of a drain, starting at each phase of an APB read
+    crossed = 0
+    for phase in range(STATUS_PHASES):
+        env.mem.hold_writes({RECORD_WRITE_ID}, data=False, responses=True)
+        mark = len(env.mem.w.log)
+        job = (await case.jobs(queue, 1, f"STATUS poll {phase}: job"))[0]
+        await case.control(queue, RING_CTRL_DRAIN)
+        await poll_until(bench, lambda: any(txn.id == RECORD_WRITE_ID and txn.first_cycle is not None for txn in env.mem.w.log[mark:]), what="the record write with its response held")
+        await env.cycles(HOLD_CYCLES // 4)
+        watch.arm()
+        env.mem.release_writes()
+        await env.cycles(phase)
+        while await env.apb.read(ring_register(queue, RING_STATUS)) & RING_STATUS_DRAINING:
+            pass
+        await env.apb.read(ring_register(queue, RING_STATUS))
+        crossed += check_drain_end_reads(case, watch, f"STATUS poll {phase}")
+
+        # Resume for the next step
+        await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + queue))
+        await case.control(queue, 0)
+        await service_until(bench, lambda: job.record is not None, what=f"STATUS poll {phase}: the record")
+    watch.stop()
+    say(bench, f"{crossed} of {STATUS_PHASES} STATUS polls saw DRAINING set and then clear")
+    if not crossed:
+        case.problems.append("no STATUS poll saw DRAINING set before the end of the drain")
     await env.apb.write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR | (0xF << IRQ_DRAINED_SHIFT))
     await case.finish("drain end against a PAUSE write")
 
 
+def ahead_cases(regress):
+    names = [name for name in cocotb_tests(__file__) if (name in REGRESS_ONLY) == regress]
+    builds = os.environ.get("SK_REGRESS_BUILDS", "default small").split() if regress else case_builds()
+    return [pytest.param(named_build(build), name, id=f"{build}-{name}") for build in builds for name in names]
+
+
 @pytest.mark.sim
-@pytest.mark.parametrize("config, case", sim_cases(__file__))
+@pytest.mark.parametrize("config, case", ahead_cases(regress=False))
 def test_read_ahead(config, case):
     run_cocotb("test_read_ahead", config, testcase=case)
+
+
+# Collect the long-job share case only for make regress
+if int(os.environ.get("SK_REGRESS_SEEDS", "0")):
+
+    @pytest.mark.sim
+    @pytest.mark.parametrize("config, case", ahead_cases(regress=True))
+    def test_read_ahead_regress(config, case):
+        run_cocotb("test_read_ahead", config, testcase=case, timeout=REGRESS_TIMEOUT)

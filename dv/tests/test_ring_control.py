@@ -3,7 +3,7 @@
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import FenceCheck, entry_lines, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
+from helpers_ext import FenceCheck, abort_statuses, descriptor_reads, entry_lines, final_check, frame_span, head_dim_for_build, poll_until, reads_while_disabled, record_write, service_until, start_bench
 
 from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, KV_READ_IDS, OUTPUT_WRITE_ID, RECORD_WRITE_ID, raw_descriptor
 from sk_tb.host import (
@@ -40,8 +40,8 @@ from sk_tb.host import (
 from sk_tb.runner import run_cocotb, sim_cases
 
 ABORT_SLACK = 16
-HANDOVER_SLACK = 2
 HOLD_CYCLES = 300
+OTHER_AW_CYCLES = 8
 QUIET_CYCLES = 500
 VICTIM_TOKENS = 32
 BYSTANDER_TOKENS = 32
@@ -152,23 +152,16 @@ class Footprint:
             return "table walk"
         return "not started"
 
-    def required_status(self, cycle):
-        """Status an abort at cycle must give, or None where the specification leaves the choice.
+    def statuses_after_abort(self, edge):
+        """Statuses an abort that ended at edge allows, and the edges from the last write response to it.
 
-        A job whose every write had its response before the abort had finished its
-        work, so it keeps its own status, and so does a record already handed to
-        the write master. A job that had not started its output writes had work
-        left, so it completes aborted. With writes in flight, either may come.
+        A record offered on AW before that edge keeps the job's own status,
+        because its data was fixed when it was handed to the write master.
         """
-        own = self.job.result.record.status
-        if self.record is not None and self.record.valid_cycle < cycle - HANDOVER_SLACK:
-            return own
-        if self.writes_done(cycle - HANDOVER_SLACK):
-            return own
-        first_output = min((txn.valid_cycle for txn in self.outputs), default=None)
-        if first_output is None or first_output > cycle + ABORT_SLACK:
-            return Status.ABORTED
-        return None
+        allowed, since = abort_statuses(self.bench, self.job, edge, self.outputs + self.appends)
+        if self.record is not None and self.record.valid_cycle < edge:
+            allowed = {self.job.result.record.status}
+        return allowed, since
 
     def completion_problems(self):
         """The record follows the response of every data transfer of the job."""
@@ -276,11 +269,13 @@ class RingCase:
         for job in jobs:
             foot = self.footprint(job)
             phase = foot.phase_at(cycle)
-            required = foot.required_status(cycle)
+            allowed, since = foot.statuses_after_abort(cycle)
             status = job.record.status
-            say(self.bench, f"{job.label}: {phase} at the abort (cycle {cycle}), completed {job.record.status_name.lower()}")
-            if required is not None and status != required:
-                self.problems.append(f"{job.label}: {job.record.status_name} after an abort in {phase}, expected {Status(required).name}")
+            distance = "before its last write response" if since is None else f"{since} edges after its last write response"
+            say(self.bench, f"{job.label}: {phase} at the abort (edge {cycle}, {distance}), completed {job.record.status_name.lower()}")
+            if status not in allowed:
+                names = " or ".join(Status(code).name for code in sorted(allowed))
+                self.problems.append(f"{job.label}: {job.record.status_name} after an abort in {phase} {distance}, expected {names}")
             found = foot.abort_problems(cycle) if status == Status.ABORTED else foot.completion_problems()
             if found:
                 foot.log()
@@ -307,7 +302,7 @@ class RingCase:
             info = await self.env.apb.read(REG_ERR_INFO)
             tag = await self.env.apb.read(REG_ERR_TAG)
             last = failed[-1]
-            if (info & 0x3FF, tag & 0xFFFF) != (last.status | last.queue << 8, last.tag):
+            if (info & 0x3FF, tag) != (last.status | last.queue << 8, last.tag | last.ring_index << 16):
                 self.problems.append(f"ERR_INFO 0x{info:x} and ERR_TAG 0x{tag:x} after the last failing {last}")
         for queue in range(RING_COUNT):
             status = await self.bench.host.ring_status(queue)
@@ -375,7 +370,7 @@ class Stage:
             return
         self.delays.append(self.env.mem.add_delay(start, length, 0, write=False, hold=lambda cycle: self.held))
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         """Set up the hold before the head job is announced."""
 
     async def head_job(self, queue, seq, label, qtok):
@@ -395,7 +390,7 @@ class Stage:
 class QueuedStage(Stage):
     name = "queued"
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         host = self.bench.host
         self.hold(host.rings[queue] + DESCRIPTOR_BYTES * host.tails[queue], DESCRIPTOR_BYTES)
 
@@ -405,7 +400,7 @@ class HazardStage(Stage):
 
     name = "held by the same-sequence hazard"
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         self.env.mem.hold_writes({APPEND_WRITE_ID}, data=False, responses=True)
         descriptor = self.bench.appending(seq, 0, self.case.rng, 2, qtok=2)
         self.appender = await self.bench.submit(0, descriptor, label=f"append to sequence {seq.sequence} on ring 0")
@@ -432,7 +427,7 @@ class HazardStage(Stage):
 class WalkStage(Stage):
     name = "walking the block table"
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         self.hold(seq.bt_addr, ENTRY_BYTES * seq.max_blocks)
 
     async def enter(self, job):
@@ -483,7 +478,7 @@ class KvStage(Stage):
         if slow:
             self.name = "slow KV bursts in flight"
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         for entry in seq.entries:
             start, end = frame_span(self.bench, entry.page)
             if self.slow:
@@ -521,7 +516,7 @@ class FinalizeStage(Stage):
         self.responses = responses
         self.name = f"finalize writes with {'B responses' if responses else 'W data'} held"
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         self.env.mem.hold_writes({OUTPUT_WRITE_ID}, data=not self.responses, responses=self.responses)
 
     async def enter(self, job):
@@ -552,9 +547,15 @@ class RecordStage(Stage):
         self.name = f"record waiting with {'AWREADY low' if address else 'its W data held'}"
         self.stall = case.env.mem.w.config.awready_stall
 
-    async def arm(self, queue, seq):
+    async def arm(self, queue, seq, follower_seq=None):
         if not self.address:
             self.env.mem.hold_writes({RECORD_WRITE_ID}, data=True)
+            return
+
+        # Hold the KV reads of the job behind, whose output writes could otherwise take AW ahead of the record and stall there
+        for entry in follower_seq.entries if follower_seq else ():
+            start, end = frame_span(self.bench, entry.page)
+            self.hold(start, end - start)
 
     async def enter(self, job):
         dut = self.env.dut
@@ -563,7 +564,22 @@ class RecordStage(Stage):
             lines = Footprint(self.bench, job).output_lines
             await poll_until(self.bench, lambda: len(beats_of(self.output_writes(job))) >= lines, every=1, what="the last output write address")
             self.env.mem.configure_writes(awready_stall=1.0)
-            await poll_until(self.bench, lambda: int(dut.axi_w_awvalid.value) and int(dut.axi_w_awid.value) == RECORD_WRITE_ID, every=1, what="a record write address")
+
+            # Fail on another write held at AW, counted over a few cycles because the pins read right after an edge can still show the burst just accepted
+            others = []
+
+            def record_offered():
+                if not int(dut.axi_w_awvalid.value):
+                    return False
+                ident = int(dut.axi_w_awid.value)
+                if ident == RECORD_WRITE_ID:
+                    return True
+                others.append(self.env.cycle)
+                address = int(dut.axi_w_awaddr.value)
+                assert len(others) < OTHER_AW_CYCLES, f"{job.label}: write ID {ident} to 0x{address:x} held on AW from cycle {others[0]} ahead of the record while AWREADY is held low"
+                return False
+
+            await poll_until(self.bench, record_offered, every=1, what="a record write address")
         else:
             records = (self.bench.host.cring_base, self.bench.host.cring_base + RECORD_BYTES * self.bench.host.cring_size)
             await poll_until(self.bench, lambda: any(txn.first_cycle is None for txn in self.recent((self.env.mem.w,), *records, {RECORD_WRITE_ID})), every=2, what="a record write with its data held")
@@ -596,7 +612,7 @@ class Round:
         say(case.bench, f"{self.tag}: start at cycle {case.env.cycle}")
         seq = case.sequence(self.tokens)
         follower_seq = case.sequence(VICTIM_TOKENS)
-        await self.stage.arm(self.queue, seq)
+        await self.stage.arm(self.queue, seq, follower_seq)
         self.victim = await self.stage.head_job(self.queue, seq, f"{self.tag}: head job", self.qtok)
         self.follower = await case.job(self.queue, follower_seq, f"{self.tag}: job behind it")
         self.jobs = (self.victim, self.follower)
@@ -712,6 +728,8 @@ async def control_of_queued_head(dut):
         job.allowed = {Status.ABORTED}
     await case.quiet(400)
     cycle = await case.control(3, RING_CTRL_PAUSE | RING_CTRL_ABORT)
+    ahead = [job for job in queued if any(txn.valid_cycle < cycle for txn in descriptor_reads(case.bench, job))]
+    say(case.bench, f"{len(ahead)} of {len(queued)} descriptors on the paused ring read ahead before the abort at edge {cycle}")
     await service_until(case.bench, lambda: all(job.record is not None for job in queued), what="the aborted records of a paused ring")
     case.aborts.append((queued, cycle))
     late = await case.job(3, case.sequence(VICTIM_TOKENS), "job announced on the paused ring after the abort")
@@ -851,11 +869,16 @@ async def repeated_requests_and_disabled_engine(dut):
     if await env.apb.read(REG_IRQ_STATUS) & (1 << (IRQ_DRAINED_SHIFT + 2)):
         case.problems.append("DRAINED[2] raised with ENABLE clear and two jobs not run")
     await env.apb.write(REG_CTRL, 1)
+    enabled_at = env.cycle
     tail = await case.wait_drained(2)
     present = case.records_before(tail)
     for job in queued[2:]:
         if job.key not in present:
             case.problems.append(f"{job.label} had no record when DRAINED[2] was raised")
+
+    # Check that only the abort read descriptors with ENABLE clear
+    case.problems += reads_while_disabled(bench, queued[:2], cycle)
+    case.problems += reads_while_disabled(bench, queued[2:], enabled_at)
     await env.apb.write(REG_IRQ_STATUS, 1 << (IRQ_DRAINED_SHIFT + 2))
     await case.control(2, 0)
     await case.finish("repeated requests and a disabled engine")
