@@ -498,7 +498,7 @@ The long-job share case simulates about two million cycles on the default build,
      - 98 s
      - 70 s
    * - ``weight_shares_long_jobs`` (``make regress``)
-     - not run
+     - 1,199 s
      - 1,620 s
    * - ``round_robin_turns``
      - 6 s
@@ -562,6 +562,16 @@ Every share measured equals the weight over the sum of the weights, and the disp
      - 14, 28, 56, 112
      - 6.7%, 13.3%, 26.7%, 53.3%
    * - 1,024 tokens
+     - default
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 1,024 tokens
+     - default
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+   * - 1,024 tokens
      - smallest
      - 3, 1, 1, 1
      - 105, 35, 35, 35
@@ -572,7 +582,7 @@ Every share measured equals the weight over the sum of the weights, and the disp
      - 14, 28, 56, 112
      - 6.7%, 13.3%, 26.7%, 53.3%
 
-The 16-token shares come from the ``make test`` runs above. The 1,024-token shares come from ``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k small-weight_shares_long -n 1`` with ``SK_SIM_TIMEOUT=5400``, which simulated 7.1 million cycles before the abort. That run took the case from ``make test`` before it moved to ``make regress``, with the same stimulus and window. The long-job case has not been run on the default build.
+The 16-token shares come from the ``make test`` runs above. The 1,024-token shares on the default build come from ``SK_REGRESS_SEEDS=1 SK_REGRESS_BUILDS=default SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k default-weight_shares_long -n 1`` on 7e0e58e, which simulated 1.8 million cycles before the abort. On the smallest build they come from ``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 SK_SIM_TIMEOUT=5400 python3 -m pytest -q dv/tests/test_read_ahead.py -k small-weight_shares_long -n 1``, which simulated 7.1 million cycles. That run took the case from ``make test`` before it moved to ``make regress``, with the same stimulus and window.
 
 ``weights_rewritten_while_busy`` passed on both builds (12 s default, 9 s smallest) and ``weighted_rings`` of ``test_queues.py`` passed on both (169 s default, 14 s smallest). The weights case dispatched 012300 before the rewrite and 3333012233330122 after it on the smallest build.
 
