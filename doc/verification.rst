@@ -484,7 +484,7 @@ The specification does not give the number of dispatches over which a share is t
 
 The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the number read ahead can be counted from the bus log. The rule that a completed descriptor counts as one dispatch is checked for rejected and unreadable descriptors, not for aborted ones, because an abort completes every descriptor up to its tail.
 
-The long-job share case simulates about two million cycles on the default build, so it is collected only when ``SK_REGRESS_SEEDS`` is set, as ``test_read_ahead_regress[BUILD-weight_shares_long_jobs]`` with a wall-clock limit of four hours. On the smallest build the jobs have D=64, which the build allows.
+The long-job share case simulates about two million cycles on the default build, so it is collected only when ``SK_REGRESS_SEEDS`` is set, as ``test_read_ahead_regress[BUILD-weight_shares_long_jobs]`` with a wall-clock limit of four hours. On the smallest build both share cases run at D=64, the largest head dimension that build allows.
 
 ``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k small- -n 1`` passed 10 of the 11 items that ``make test`` collects on the smallest build, on 7e0e58e on 2026-12-21, and ``-k default-`` with ``-n 2`` passed the same 10 on the default build. ``drain_end_against_pause_write`` failed on both builds and is a known issue. In the second STATUS poll, a read that returned at the edge at which irq rose showed 0x8, so DRAINING had cleared one edge before PAUSE was set and DRAINED was raised. The writes of the PAUSE sweep ended 1 edge before to 12 edges after the drain end, and each one left PAUSE as required. The run times below are from ``pytest --durations``, on an 8-core machine shared with other simulations and a synthesis run (load average 4 to 9).
 
