@@ -655,37 +655,37 @@ A register read that ends at edge R returns the state of one of its two access-p
 
 The specification does not say how soon a drain of an empty ring ends. ``pause_and_drain_edges`` therefore accepts an empty ring whose drain ended before the PAUSE write that followed the DRAIN write.
 
-``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_dispatch_rules.py -k small- -n 2`` passed all seven cases on the smallest build on the RTL of main 0766da9 on 2026-12-22. The default build was not run on that RTL. On the RTL of 1c63c52, ``-k default-`` passed every case but ``drain_end_edges`` with the outcomes below, and ``drain_end_edges`` failed on both builds because DRAINING (RING_STATUS and RING_CTRL bit 1) changed one read earlier than PAUSE and DRAINED. The machine had 8 cores and was shared with other simulations and a synthesis, so the times below, taken from the cocotb report without the build, vary with the load.
+``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_dispatch_rules.py -k default- -n 2`` and the same command with ``-k small-`` passed all fourteen items (the seven cases on both shipped builds) on the RTL of main 0766da9 on 2026-12-22. On the RTL before that, DRAINING (RING_STATUS and RING_CTRL bit 1) changed one read earlier than PAUSE and DRAINED on both builds, so ``drain_end_edges`` failed there. The machine had 8 cores and was shared with other simulations and a synthesis, so the times below, taken from the cocotb report without the build, vary with the load.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Default build (1c63c52)
-     - Smallest build (0766da9)
-     - Outcome
+     - Default build
+     - Smallest build
+     - Outcome on both builds
    * - ``commit_edge``
-     - 30 s
+     - 29 s
      - 13 s
      - stale slot for a commit up to 10 edges before the Q edge, the old configuration from 9 edges before it on, so the dispatch edge is exactly 9 edges before the Q edge
    * - ``abort_edge_after_last_response``
-     - 54 s
+     - 50 s
      - 35 s
      - aborted up to 2 edges after the last write response, success from 3 edges after it on
    * - ``pause_write_edge``
-     - 25 s
+     - 27 s
      - 13 s
      - a PAUSE write ending up to the dispatch edge held the job until the clearing write, which dispatched it at its own edge, and a write ending one or two edges later left the Q read on its reference edge. A clearing write dispatched the job at the later of its edge and the dispatch edge.
    * - ``drain_end_edges``
-     - 28 s, failed
+     - 28 s
      - 18 s
-     - on 0766da9, DRAINING, PAUSE and DRAINED changed in the read ending 2 edges after the ``irq`` edge. PAUSE stayed set for clearing writes ending from 2 before to 1 after that edge and was cleared from 2 after it on, on both RTL versions.
+     - DRAINING, PAUSE and DRAINED changed in the read ending 2 edges after the ``irq`` edge. PAUSE stayed set for clearing writes ending from 2 before to 1 after that edge and was cleared from 2 after it on.
    * - ``pause_and_drain_edges``
-     - 38 s
+     - 41 s
      - 20 s
      - every round as required. The empty ring drained before a PAUSE write 3, 4 or 6 edges later ended its drain before PAUSE arrived, and the job read ahead was dispatched before the PAUSE write in every DRAIN then PAUSE round.
    * - ``query_reads_of_masked_rows``
-     - 11 s
+     - 12 s
      - 8 s
      - every Q line of rows 0 to R - 1 read, none outside, none for the rejected jobs
    * - ``head_at_each_step``
