@@ -655,7 +655,7 @@ A register read that ends at edge R returns the state of one of its two access-p
 
 The specification does not say how soon a drain of an empty ring ends. ``pause_and_drain_edges`` therefore accepts an empty ring whose drain ended before the PAUSE write that followed the DRAIN write.
 
-``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_dispatch_rules.py -k default- -n 2`` and the same command with ``-k small-`` passed all fourteen items (the seven cases on both shipped builds) on the RTL of main 0766da9 on 2026-12-22. On the RTL before that, DRAINING (RING_STATUS and RING_CTRL bit 1) changed one read earlier than PAUSE and DRAINED on both builds, so ``drain_end_edges`` failed there. The machine had 8 cores and was shared with other simulations and a synthesis, so the times below, taken from the cocotb report without the build, vary with the load.
+``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_dispatch_rules.py -k default- -n 2`` and the same command with ``-k small-`` passed all fourteen items (the seven cases on both shipped builds) on the RTL of main 0766da9 on 2026-12-22. On the RTL of 1c63c52, before the fix in the register bank, DRAINING (RING_STATUS and RING_CTRL bit 1) changed one read earlier than PAUSE and DRAINED on both builds, so ``drain_end_edges`` failed there. The machine had 8 cores and was shared with other simulations and a synthesis, so the times below, taken from the cocotb report without the build, vary with the load.
 
 .. list-table::
    :header-rows: 1
