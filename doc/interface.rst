@@ -194,7 +194,7 @@ The memory may return responses of different IDs in any order, and it may hold R
 Registers
 ---------
 
-APB timing: every access has exactly one wait state (PREADY low in the first access-phase cycle, high in the second). During reset (see Reset) PREADY is low. PSLVERR is raised (with PREADY) for every address not listed below (including unlisted offsets inside a ring or slot block); such a read returns 0 and such a write changes nothing. An address with bits [1:0] not zero also raises PSLVERR. Writes to read-only registers are ignored without error, and write-only registers read 0. PSTRB is honoured per byte on every written register except COMMIT, which commits on any write. Reserved bits read 0. When the engine sets a status bit in the same cycle as a write clears it, the bit stays set.
+APB timing: every access has exactly one wait state (PREADY low in the first access-phase cycle, high in the second). A read returns the register state of its first access-phase cycle, that is the state left by the edge two before the one that ends its transfer. During reset (see Reset) PREADY is low. PSLVERR is raised (with PREADY) for every address not listed below (including unlisted offsets inside a ring or slot block); such a read returns 0 and such a write changes nothing. An address with bits [1:0] not zero also raises PSLVERR. Writes to read-only registers are ignored without error, and write-only registers read 0. PSTRB is honoured per byte on every written register except COMMIT, which commits on any write. Reserved bits read 0. When the engine sets a status bit in the same cycle as a write clears it, the bit stays set.
 
 Global registers:
 

@@ -41,6 +41,15 @@ The commits after release 1.0 add top-level cases that drive operations into eac
 - A job whose Q or new-row read came back with an error still issued the control reads it had already handed to the read channel, up to three bursts and 480 cycles later. The channel now drops a cancelled context's requests that have not reached AR (`test_bus_errors.py`, `query_and_new_row_errors`, mutant row 127).
 - A job whose output or LSE write came back with an error still wrote the rest of its output. Finalize now stops offering the job's bursts once one of its own writes fails (`test_bus_errors.py`, `output_and_lse_write_errors`, the finalize unit case `finalize_write_error_stop`, mutant row 128).
 
+Four behaviours that a user would call wrong or undefined were then fixed in RTL and stated in `doc/interface.rst`, each with top-level cases that failed on the earlier design and a mutant row that puts the fault back (`doc/formal.rst`, Fault rows):
+
+- Weighted round-robin now holds its weights with short jobs. Each ring reads up to DESC_AHEAD = 3 descriptors ahead of dispatch, HEAD included (about 6,300 flops, 4,200 more than the single prefetched descriptor before). With all four rings backlogged by single-page decode jobs and 180-cycle memory, weights 3, 1, 1, 1 and 1, 2, 4, 8 give each ring exactly its weighted share over 210 dispatches, where one descriptor per ring gave plain round-robin (`test_read_ahead.py`, 12 cases, and `weight_shares_long_jobs` with 1,024-token jobs in `make regress`; mutant row 132).
+- A failed copy or compress command stops at its first error response: no read or write of the command whose address was not yet offered is issued, and its record waits for what was issued (`test_command_errors.py`, 8 cases; mutant row 131). The write arbiter also drops the held output and LSE addresses of an aborted or failed attention job, so that such a job issues nothing after the abort window even with AWREADY held low (`test_abort_write_hold.py`; finalize unit cases; mutant rows from 140).
+- A record write that gets an error response is reported as a lost record: status 8 in ERR_INFO with the record's own status, its tag and ring index in ERR_TAG, its completion-ring slot in the new ERR_SLOT, the new RECORDS_LOST counter, IRQ_STATUS.ERROR, and every counter counting the job once (`test_record_errors.py`, a failing record first, in the middle and last of a burst on each ring; mutant row 130).
+- The remaining silences are settled, each with its case: the status of a job aborted while its output writes are in flight (a 16-cycle window after the last write response, `test_abort_cases.py`), the meaning of HEAD with descriptors read ahead, PAUSE and DRAIN written together and in either order and the edge at which a drain ends, the edge from which a commit makes a dispatch stale (DISPATCH_TO_Q = 9), and the Q reads of fully masked rows (`test_dispatch_rules.py`, `test_read_ahead.py`). At the end of a drain DRAINING now clears at the edge that sets PAUSE and raises DRAINED (mutant row 150).
+
+The cases of this work found three more faults in the RTL, each fixed with a unit case and a mutant row: a Q load of a released context stopped early (row 147), a Q error of a killed load reached the job table (row 148), and a late Q error of an empty-range job changed the status of the next job in its table entry (row 149).
+
 Two checkers stopped runs at the limits of the fields and were fixed: the page decoder checker formed the end of the last logical block (2^32) in 32 bits, and two finalize checkers compared wrapping 16-bit counts. Release 1.1, with every release check on one commit that holds these fixes, has not been made (see Known issues).
 
 ## Features
@@ -49,20 +58,20 @@ Each case below runs in `make test` on the default build, and `make test-small` 
 
 | Feature | Top-level cases (`dv/tests`) |
 |---|---|
-| Four descriptor rings with doorbells, weighted round-robin dispatch, a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`), `test_order_cases.py` (`doorbell_steps_over_valid_descriptors`, `doorbell_steps_over_bad_descriptors`, `completion_ring_slow_head`), `test_registers.py` (`interrupts_and_errors`), `test_ring_control.py` (`weights_rewritten_while_busy`), `test_shape_limits.py` (`smallest_rings`, `largest_rings`, and `largest_rings_wrap` in `make regress`) |
-| Pause, drain and abort per ring, and the global CTRL.ENABLE | `test_queue_control.py` (`pause_ring`, `drain_ring`, `pause_and_drain_with_bursts_in_flight`, `abort_with_bursts_in_flight`, `abort_with_held_append`, `disable_lets_dispatched_jobs_finish`), `test_ring_control.py` (17 cases, at every step of the head job, on two rings at once and with commands), `test_config_race.py` (`enable_toggles`) |
+| Four descriptor rings with doorbells, weighted round-robin dispatch, a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`), `test_order_cases.py` (`doorbell_steps_over_valid_descriptors`, `doorbell_steps_over_bad_descriptors`, `completion_ring_slow_head`), `test_registers.py` (`interrupts_and_errors`), `test_ring_control.py` (`weights_rewritten_while_busy`), `test_shape_limits.py` (`smallest_rings`, `largest_rings`, and `largest_rings_wrap` in `make regress`), `test_read_ahead.py` (descriptor read-ahead and weighted shares with single-page jobs, 12 cases, and `weight_shares_long_jobs` in `make regress`), `test_dispatch_rules.py` (`head_at_each_step`) |
+| Pause, drain and abort per ring, and the global CTRL.ENABLE | `test_queue_control.py` (`pause_ring`, `drain_ring`, `pause_and_drain_with_bursts_in_flight`, `abort_with_bursts_in_flight`, `abort_with_held_append`, `disable_lets_dispatched_jobs_finish`), `test_ring_control.py` (17 cases, at every step of the head job, on two rings at once and with commands), `test_config_race.py` (`enable_toggles`), `test_abort_cases.py` (eight cases on the 16-cycle abort window), `test_abort_write_hold.py` (four cases with AWREADY held across the abort), `test_dispatch_rules.py` (`pause_write_edge`, `pause_and_drain_edges`, `drain_end_edges`, `abort_edge_after_last_response`), `test_read_ahead.py` (`pause_and_drain_together`, `drain_end_against_pause_write`) |
 | An aborted job leaves every other job bit-identical | `test_queue_control.py` (`abort_with_bursts_in_flight`), `test_ring_control.py` (every case) |
-| Eight configuration slots with shadow registers, commit and the generation check at dispatch | `test_registers.py` (`commit_and_generation`), `test_queues.py` (`stale_slot_generation`), `test_config_race.py` (nine cases racing commits against dispatch, and the generation wrap in `make regress`), hostile mix seeds 101 and 102 (`test_mix.py`, `test_mix_hostile`) |
-| APB4 register bank: access rules, reset values, error registers, status bits and counters | `test_registers.py` (`reset_values_and_access`, `unmapped_and_unaligned`, `counters_after_run`, `status_bits`) |
-| Failure statuses: bad descriptor, stale slot, bus error, invalid translation, decode error, format mismatch, aborted | `test_queues.py` (`bad_descriptors`), `test_queue_control.py` (`failures_with_new_rows`), `test_formats.py` (`compressed_truncated`, `format_mismatch`), `test_stall_cases.py` (`failed_translation_then_empty_job`), `test_append_cases.py` (`table_line_error_for_append`), `test_bus_errors.py` (eight cases, an error on the first, a middle and the last beat of every client), `test_codec_limits.py` (`compress_length_boundary`) |
+| Eight configuration slots with shadow registers, commit and the generation check at dispatch | `test_registers.py` (`commit_and_generation`), `test_queues.py` (`stale_slot_generation`), `test_config_race.py` (nine cases racing commits against dispatch, and the generation wrap in `make regress`), hostile mix seeds 101 and 102 (`test_mix.py`, `test_mix_hostile`), `test_dispatch_rules.py` (`commit_edge`), `test_read_ahead.py` (`generation_checked_at_dispatch`) |
+| APB4 register bank: access rules, reset values, error registers, status bits and counters | `test_registers.py` (`reset_values_and_access`, `unmapped_and_unaligned`, `counters_after_run`, `status_bits`), `test_record_errors.py` (lost records on each ring: ERR_INFO, ERR_TAG, ERR_SLOT, RECORDS_LOST) |
+| Failure statuses: bad descriptor, stale slot, bus error, invalid translation, decode error, format mismatch, aborted, record lost | `test_queues.py` (`bad_descriptors`), `test_queue_control.py` (`failures_with_new_rows`), `test_formats.py` (`compressed_truncated`, `format_mismatch`), `test_stall_cases.py` (`failed_translation_then_empty_job`), `test_append_cases.py` (`table_line_error_for_append`), `test_bus_errors.py` (eight cases, an error on the first, a middle and the last beat of every client), `test_codec_limits.py` (`compress_length_boundary`), `test_command_errors.py` (eight cases, SLVERR and DECERR on copy and compress reads and writes), `test_record_errors.py` (four cases) |
 | Block-table cache (4-way, 256 entries by default, four walks in flight), invalidate by sequence and invalidate all with the fence | `test_feature_cases.py` (`block_table_cache_ways_and_entries`), `test_block_table_cache.py` (`four_walks_in_flight`, `rewalk_of_invalid_entry`, `fill_cut_by_invalidation`), `test_invalidation.py` (seven cases), `test_append_cases.py` (`flip_during_row_writes`), `test_migration.py` (`migrate_under_running_jobs`), `test_fence_load.py` (14 cases), `test_shape_limits.py` (`fields_at_their_maxima`) |
 | Two resident job contexts | `test_feature_cases.py` (`two_resident_contexts`) |
 | Two AXI4 read ports with up to eight 64-beat KV bursts per port, reorder buffers, look-ahead across pages and jobs | `test_feature_cases.py` (`outstanding_kv_bursts`, default build), `test_memory.py` (`interleaved_read_data`, `heavy_backpressure`), `test_targets.py` (`utilization_target`), `test_bus_errors.py` (`read_latency_extremes`, `channel_holds`, `interleaved_beats_every_id`) |
 | BF16, FP8 E4M3 and losslessly compressed BF16 pages (32 Rice-coded lanes), 32 elements per cycle per port | `test_decode.py`, `test_formats.py` (`fp8_decode_and_prefill`, `fp8_appends`, `compressed_decode`), `test_feature_cases.py` (`page_decode_rate`, default build), `test_codec_limits.py` (`escape_on_every_element`, `rice_parameter_limits`, `compress_special_values`, `decode_with_interleaved_reads`, `fp8_limits`) |
-| Decode and chunked prefill with causal, sliding-window and range masks, fully masked rows, empty and partial ranges | `test_decode.py` (`decode_groups_dims_pages`, `decode_long_context`, `chunked_prefill`), `test_ranges.py` (four cases), `test_attention_smoke.py` (`decode_and_masked_rows`), `test_shape_limits.py` (`sixty_four_rows_across_pages`, `odd_groups_and_row_counts`, `range_edges_within_a_page`, `long_context`, `positions_near_the_top_of_the_field`, `last_block_of_the_field`, `addresses_at_the_top`, `frame_shift_at_its_maximum`), `test_codec_limits.py` (`score_overflow`, `single_unmasked_token`, `special_operands`, `masked_row_lse`) |
+| Decode and chunked prefill with causal, sliding-window and range masks, fully masked rows, empty and partial ranges | `test_decode.py` (`decode_groups_dims_pages`, `decode_long_context`, `chunked_prefill`), `test_ranges.py` (four cases), `test_attention_smoke.py` (`decode_and_masked_rows`), `test_shape_limits.py` (`sixty_four_rows_across_pages`, `odd_groups_and_row_counts`, `range_edges_within_a_page`, `long_context`, `positions_near_the_top_of_the_field`, `last_block_of_the_field`, `addresses_at_the_top`, `frame_shift_at_its_maximum`), `test_codec_limits.py` (`score_overflow`, `single_unmasked_token`, `special_operands`, `masked_row_lse`), `test_dispatch_rules.py` (`query_reads_of_masked_rows`) |
 | Append of up to 16 new K/V rows per job, seen by the job and by every later job on the sequence | `test_append.py` (four cases), `test_ordering.py` (`copy_after_slow_append`, `hazard_with_held_append_data`), `test_append_cases.py` (three cases) |
-| Page copy and compress (with raw fallback) for copy-on-write and live migration | `test_copy.py` (three cases), `test_formats.py` (`compress_command`), `test_invalidation.py` (`copy_on_write_prefix`), `test_migration.py` (`migration_target`, `tail_page_migration`, `copy_after_appending_job`) |
-| Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | `test_targets.py` (`accuracy_against_fp64`), `test_memory.py` (`write_stalls_on_every_client`, `copy_aw_stall`), `test_bus_errors.py` (`output_and_lse_write_errors`, `record_write_errors`) |
+| Page copy and compress (with raw fallback) for copy-on-write and live migration | `test_copy.py` (three cases), `test_formats.py` (`compress_command`), `test_invalidation.py` (`copy_on_write_prefix`), `test_migration.py` (`migration_target`, `tail_page_migration`, `copy_after_appending_job`), `test_command_errors.py` (the stop rule of a failed command) |
+| Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | `test_targets.py` (`accuracy_d64`, `accuracy_d128`, `accuracy_d256`), `test_memory.py` (`write_stalls_on_every_client`, `copy_aw_stall`), `test_bus_errors.py` (`output_and_lse_write_errors`, `record_write_errors`) |
 | Completion records with the cycles field, also for records that wait behind other writes | `test_mix_cases.py` (`record_cycles_behind_other_writes`, default build), `test_mix.py` |
 | Reset in mid-traffic, reset released on a clock edge and access in the first cycle after reset | `test_memory.py` (`reset_in_mid_traffic`, `reset_release_on_clock_edge`, `doorbell_in_first_cycle_after_reset`), `test_registers.py` (`access_in_first_cycle_after_reset`) |
 | Build parameters LANES (64 to 512), MAX_HEAD_DIM, MAX_BURSTS and BTC_ENTRIES with bit-identical results | `test_sweep.py` (`make sweep` only) |
@@ -203,7 +212,7 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 
 ## Known issues
 
-- The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the FP64 result rounded to BF16. `test_targets[default-accuracy_against_fp64]` is the one entry of `dv/known_issues.txt`.
+- The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the FP64 result rounded to BF16. The measurement runs as one case per head dimension, and each is an entry of `dv/known_issues.txt` with its figures: the worst row at 2^-8.10 with 21.8% of rows above the target at D=64 (outlier-channel data), 2^-8.18 with 16.0% at D=128 and 2^-8.18 with 13.5% at D=256 (`test_targets[default-accuracy_d64]`, `accuracy_d128`, `accuracy_d256`).
 - Layout sign-off is incomplete. `make pnr` lays out `sk_regs` only, and its steps (`make layout`, `make synth` of the smallest build and `make gls`) ran one by one, not as one `make pnr`. The `sk_regs` finish report lists nine max-slew violations of at most 9.7 ps on one net, which `syn/layout_report.py` does not check. `sk_top` (3.5 million cells at the default build, 1.75 million at the smallest) and the other units (2 to 47 times the cells of `sk_regs`) were not laid out, because their detailed routing would take tens to hundreds of CPU hours on this flow (`doc/synthesis.rst`, What was not laid out). The clock target is therefore met only before placement.
 - Hold at BC misses before placement by 1.3 to 22.3 ps in `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` and in `sk_top` at both builds, on paths from a flop or an input straight into macro write data. Only a layout with hold repair can close them, and none of these designs was laid out.
 - `make synth` of the default `sk_top` ran on 727dd84 and was not repeated on f9fb424, because it needs about 15 GB for STA and could not share the machine with the other release checks. The 120 source files and 4 flow files that it read are byte-identical at f9fb424 (the fingerprints that `syn/run.sh` records were checked against f9fb424), so it synthesized the released RTL.
