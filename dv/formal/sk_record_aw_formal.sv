@@ -19,6 +19,7 @@ module sk_record_aw_formal
     input logic             [         2:0]              other_aw_valid,
     input logic             [         2:0]              other_w_valid,
     input logic             [         2:0]              other_w_last,
+    input logic             [         1:0]              other_aw_cancel,
     input logic             [         2:0][ ADDR_W-1:0] other_aw_addr,
     input logic             [         2:0][BEATS_W-1:0] other_aw_beats,
     input logic             [         2:0][ DATA_W-1:0] other_w_data,
@@ -65,36 +66,40 @@ module sk_record_aw_formal
   end
 
   // Leave the other clients free, handshake rules included, because each has its own slot
-  assign output_wr.aw_valid = other_aw_valid[0];
-  assign output_wr.aw_addr  = other_aw_addr[0];
-  assign output_wr.aw_beats = other_aw_beats[0];
-  assign output_wr.w_valid  = other_w_valid[0];
-  assign output_wr.w_data   = other_w_data[0];
-  assign output_wr.w_strb   = other_w_strb[0];
-  assign output_wr.w_last   = other_w_last[0];
+  assign output_wr.aw_valid  = other_aw_valid[0];
+  assign output_wr.aw_addr   = other_aw_addr[0];
+  assign output_wr.aw_beats  = other_aw_beats[0];
+  assign output_wr.w_valid   = other_w_valid[0];
+  assign output_wr.w_data    = other_w_data[0];
+  assign output_wr.w_strb    = other_w_strb[0];
+  assign output_wr.w_last    = other_w_last[0];
 
-  assign append_wr.aw_valid = other_aw_valid[1];
-  assign append_wr.aw_addr  = other_aw_addr[1];
-  assign append_wr.aw_beats = other_aw_beats[1];
-  assign append_wr.w_valid  = other_w_valid[1];
-  assign append_wr.w_data   = other_w_data[1];
-  assign append_wr.w_strb   = other_w_strb[1];
-  assign append_wr.w_last   = other_w_last[1];
+  assign append_wr.aw_valid  = other_aw_valid[1];
+  assign append_wr.aw_addr   = other_aw_addr[1];
+  assign append_wr.aw_beats  = other_aw_beats[1];
+  assign append_wr.w_valid   = other_w_valid[1];
+  assign append_wr.w_data    = other_w_data[1];
+  assign append_wr.w_strb    = other_w_strb[1];
+  assign append_wr.w_last    = other_w_last[1];
 
-  assign copy_wr.aw_valid   = other_aw_valid[2];
-  assign copy_wr.aw_addr    = other_aw_addr[2];
-  assign copy_wr.aw_beats   = other_aw_beats[2];
-  assign copy_wr.w_valid    = other_w_valid[2];
-  assign copy_wr.w_data     = other_w_data[2];
-  assign copy_wr.w_strb     = other_w_strb[2];
-  assign copy_wr.w_last     = other_w_last[2];
+  assign copy_wr.aw_valid    = other_aw_valid[2];
+  assign copy_wr.aw_addr     = other_aw_addr[2];
+  assign copy_wr.aw_beats    = other_aw_beats[2];
+  assign copy_wr.w_valid     = other_w_valid[2];
+  assign copy_wr.w_data      = other_w_data[2];
+  assign copy_wr.w_strb      = other_w_strb[2];
+  assign copy_wr.w_last      = other_w_last[2];
+
+  // Let the output and copy clients cancel at will
+  assign output_wr.aw_cancel = other_aw_cancel[0];
+  assign copy_wr.aw_cancel   = other_aw_cancel[1];
 
   // Leave the bus free as well, since no property needs AXI rules from the subordinate
-  assign axi_w.awready      = awready;
-  assign axi_w.wready       = wready;
-  assign axi_w.bid          = bid;
-  assign axi_w.bresp        = bresp;
-  assign axi_w.bvalid       = bvalid;
+  assign axi_w.awready       = awready;
+  assign axi_w.wready        = wready;
+  assign axi_w.bid           = bid;
+  assign axi_w.bresp         = bresp;
+  assign axi_w.bvalid        = bvalid;
 
   // Drive the record client from the completion writer or from free inputs
   if (WRITER) begin : g_writer
@@ -130,10 +135,10 @@ module sk_record_aw_formal
   sk_finalize_arb u_arb (
       .clk       (clk),
       .rst_n     (rst_n),
-      .output_wr (output_wr.server),
+      .output_wr (output_wr.cancel_server),
       .record_wr (record_wr.server),
       .append_wr (append_wr.server),
-      .copy_wr   (copy_wr.server),
+      .copy_wr   (copy_wr.cancel_server),
       .axi_w     (axi_w.master),
       .write_beat(write_beat),
       .idle      (idle)

@@ -3,38 +3,38 @@
 module sk_finalize_arb_chk
   import sk_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic [WR_CLIENTS-1:0]                       client_aw_valid,
-    input logic [WR_CLIENTS-1:0]                       client_aw_ready,
-    input logic [WR_CLIENTS-1:0][(ADDR_W+BEATS_W)-1:0] client_aw,
-    input logic [WR_CLIENTS-1:0]                       client_w_valid,
-    input logic [WR_CLIENTS-1:0]                       client_w_ready,
-    input logic [WR_CLIENTS-1:0][   (DATA_W+STRB_W):0] client_w,
-    input logic [WR_CLIENTS-1:0]                       client_b_valid,
-    input logic                                        aw_accept,
-    input logic [  AXI_ID_W-1:0]                       accept_client,
-    input logic [   BEATS_W-1:0]                       accept_beats,
-    input logic                                        copy_cancel,
-    input logic                                        copy_drop,
-    input logic [  AXI_ID_W-1:0]                       awid,
-    input logic [    ADDR_W-1:0]                       awaddr,
-    input logic [           7:0]                       awlen,
-    input logic [           2:0]                       awsize,
-    input logic [           1:0]                       awburst,
-    input logic                                        awlock,
-    input logic [           3:0]                       awcache,
-    input logic [           2:0]                       awprot,
-    input logic                                        awvalid,
-    input logic                                        awready,
-    input logic [    DATA_W-1:0]                       wdata,
-    input logic [    STRB_W-1:0]                       wstrb,
-    input logic                                        wlast,
-    input logic                                        wvalid,
-    input logic                                        wready,
-    input logic [  AXI_ID_W-1:0]                       bid,
-    input logic                                        bvalid,
-    input logic                                        bready
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic [        WR_CLIENTS-1:0]                       client_aw_valid,
+    input logic [        WR_CLIENTS-1:0]                       client_aw_ready,
+    input logic [        WR_CLIENTS-1:0][(ADDR_W+BEATS_W)-1:0] client_aw,
+    input logic [        WR_CLIENTS-1:0]                       client_w_valid,
+    input logic [        WR_CLIENTS-1:0]                       client_w_ready,
+    input logic [        WR_CLIENTS-1:0][   (DATA_W+STRB_W):0] client_w,
+    input logic [        WR_CLIENTS-1:0]                       client_b_valid,
+    input logic                                                aw_accept,
+    input logic [$clog2(WR_CLIENTS)-1:0]                       accept_client,
+    input logic [           BEATS_W-1:0]                       accept_beats,
+    input logic [        WR_CLIENTS-1:0]                       client_cancel,
+    input logic [        WR_CLIENTS-1:0]                       client_drop,
+    input logic [          AXI_ID_W-1:0]                       awid,
+    input logic [            ADDR_W-1:0]                       awaddr,
+    input logic [                   7:0]                       awlen,
+    input logic [                   2:0]                       awsize,
+    input logic [                   1:0]                       awburst,
+    input logic                                                awlock,
+    input logic [                   3:0]                       awcache,
+    input logic [                   2:0]                       awprot,
+    input logic                                                awvalid,
+    input logic                                                awready,
+    input logic [            DATA_W-1:0]                       wdata,
+    input logic [            STRB_W-1:0]                       wstrb,
+    input logic                                                wlast,
+    input logic                                                wvalid,
+    input logic                                                wready,
+    input logic [          AXI_ID_W-1:0]                       bid,
+    input logic                                                bvalid,
+    input logic                                                bready
 );
 
   localparam int OutputClient = int'(WR_ID_OUTPUT);
@@ -73,12 +73,12 @@ module sk_finalize_arb_chk
         .data (client_aw[client])
     );
 
-    // The copy client clears the beats of withdrawn bursts from its W slice
+    // A cancelling client may clear the beats of withdrawn bursts from its W slice
     sk_handshake_chk #(
         .WIDTH(DATA_W + STRB_W + 1)
     ) u_w_chk (
         .clk  (clk),
-        .rst_n(rst_n && !(client == CopyClient && copy_cancel)),
+        .rst_n(rst_n && !client_cancel[client]),
         .valid(client_w_valid[client]),
         .ready(client_w_ready[client]),
         .data (client_w[client])
@@ -117,10 +117,10 @@ module sk_finalize_arb_chk
       13'(awaddr[11:LINE_SHIFT]) + 13'(awlen) < 13'(64))
   else $error("AW burst crosses 4 KiB or exceeds 64 beats");
 
-  // Never offer a copy address while the copy client cancels
-  assert_copy_cancel :
-  assert property (aw_accept && accept_client == AXI_ID_W'(CopyClient) |-> !copy_cancel)
-  else $error("copy AW offered while the copy client cancels");
+  // Never offer an address while its client cancels
+  assert_cancel :
+  assert property (aw_accept |-> !client_cancel[accept_client])
+  else $error("AW offered while its client cancels");
 
   assert_bready :
   assert property ($past(rst_n) |-> bready)
@@ -283,7 +283,10 @@ module sk_finalize_arb_chk
   cover_copy_w_stall :
   cover property (client_w_valid[CopyClient] && !client_w_ready[CopyClient]);
 
+  cover_output_aw_drop :
+  cover property (client_drop[OutputClient]);
+
   cover_copy_aw_drop :
-  cover property (copy_drop);
+  cover property (client_drop[CopyClient]);
 
 endmodule

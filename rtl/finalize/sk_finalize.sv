@@ -159,7 +159,7 @@ module sk_finalize
       .buffer_address(buffer_read_address),
       .buffer_data   (buffer_read_data),
       .drained       (drained),
-      .wr            (output_wr.client),
+      .wr            (output_wr.cancel_client),
       .ev            (ev)
   );
 
@@ -167,7 +167,7 @@ module sk_finalize
   sk_finalize_arb u_arb (
       .clk       (clk),
       .rst_n     (rst_n),
-      .output_wr (output_wr.server),
+      .output_wr (output_wr.cancel_server),
       .record_wr (wr_record),
       .append_wr (wr_append),
       .copy_wr   (wr_copy),

@@ -5,7 +5,7 @@ module sk_finalize_arb
 (
     input  logic                  clk,
     input  logic                  rst_n,
-           sk_wr_if.server        output_wr,
+           sk_wr_if.cancel_server output_wr,
            sk_wr_if.server        record_wr,
            sk_wr_if.server        append_wr,
            sk_wr_if.cancel_server copy_wr,
@@ -83,9 +83,10 @@ module sk_finalize_arb
   // Hold each client's address in a register slice
   logic     [ WR_CLIENTS-1:0] held_valid;
   address_t                   held           [WR_CLIENTS];
+  logic     [ WR_CLIENTS-1:0] cancel;
+  logic     [ WR_CLIENTS-1:0] drop;
   logic     [ WR_CLIENTS-1:0] request;
   logic     [ WR_CLIENTS-1:0] slot_pop;
-  logic                       copy_drop;
   logic     [ WR_CLIENTS-1:0] grant;
   logic     [ClientWidth-1:0] grant_index;
   logic                       aw_free;
@@ -107,22 +108,25 @@ module sk_finalize_arb
     );
   end
 
-  // Drop the copy addresses still held while the copy client cancels
-  // They have not been offered on AW, so a failed command never offers them.
-  assign copy_drop = held_valid[CopyClient] && copy_wr.aw_cancel;
-
+  // Drop the addresses still held while their client cancels
+  // They have not been offered on AW, so a stopped job or command never offers them.
   always_comb begin
-    request = held_valid;
-    request[CopyClient] = held_valid[CopyClient] && !copy_wr.aw_cancel;
-    slot_pop = aw_accept ? grant : '0;
-    slot_pop[CopyClient] = slot_pop[CopyClient] || copy_drop;
+    cancel = '0;
+    cancel[OutputClient] = output_wr.aw_cancel;
+    cancel[CopyClient] = copy_wr.aw_cancel;
   end
+
+  assign drop = held_valid & cancel;
+  assign request = held_valid & ~cancel;
+  assign slot_pop = (aw_accept ? grant : '0) | drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      copy_wr.aw_drop <= 1'b0;
+      output_wr.aw_drop <= 1'b0;
+      copy_wr.aw_drop   <= 1'b0;
     end else begin
-      copy_wr.aw_drop <= copy_drop;
+      output_wr.aw_drop <= drop[OutputClient];
+      copy_wr.aw_drop   <= drop[CopyClient];
     end
   end
 

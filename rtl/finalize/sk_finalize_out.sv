@@ -7,20 +7,20 @@ module sk_finalize_out
     parameter int LANES = 512,
     localparam int FillWidth = $clog2(ROW_BEATS_MAX + 1)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              job_valid,
-    output logic                              job_ready,
-    input  final_job_t                        job,
-    input  logic              [     JOBS-1:0] job_kill,
-    input  logic                              filled_valid,
-    input  logic              [FillWidth-1:0] filled_beats,
-    output logic                              buffer_read,
-    output logic              [ BUFFER_W-1:0] buffer_address,
-    input  logic              [   DATA_W-1:0] buffer_data,
-    output logic                              drained,
-           sk_wr_if.client                    wr,
-           sk_event_if.source                 ev
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  job_valid,
+    output logic                                  job_ready,
+    input  final_job_t                            job,
+    input  logic                  [     JOBS-1:0] job_kill,
+    input  logic                                  filled_valid,
+    input  logic                  [FillWidth-1:0] filled_beats,
+    output logic                                  buffer_read,
+    output logic                  [ BUFFER_W-1:0] buffer_address,
+    input  logic                  [   DATA_W-1:0] buffer_data,
+    output logic                                  drained,
+           sk_wr_if.cancel_client                 wr,
+           sk_event_if.source                     ev
 );
 
   localparam int RowsPar = LANES / 64;
@@ -446,5 +446,8 @@ module sk_finalize_out
   end
 
   assign ev.kind = EV_OUTPUT_DONE;
+
+  // Keep every address handed to the arbiter
+  assign wr.aw_cancel = 1'b0;
 
 endmodule
