@@ -156,7 +156,7 @@ The valid and data outputs of every interface come from registers or RAM outputs
    * - ``sk_wr_if``
      - ``record_wr``, ``append_wr``, ``copy_wr``
      - clients to finalize
-     - AW and W valid and ready, ``b_valid`` pulse with error in AW order. The copy client uses the modports ``cancel_client`` and ``cancel_server``, which add the ``aw_cancel`` level and the ``aw_drop`` pulse
+     - AW and W valid and ready, ``b_valid`` pulse with error in AW order. The copy client and the output writer inside ``sk_finalize`` use the modports ``cancel_client`` and ``cancel_server``, which add the ``aw_cancel`` level and the ``aw_drop`` and ``aw_offer`` pulses
    * - ``sk_xlat_if``
      - ``xlat_fetch``, ``xlat_append``
      - fetch and append to walker
@@ -503,7 +503,9 @@ The arbiter holds each client's AW in a register slice and grants round-robin am
 
 Each slot is a two-entry register slice (``sk_reg_slice``), so a client sees ``aw_ready`` low only when two of its AWs wait in the slot and it offers a third. The W beats of a burst are taken only after the arbiter has accepted its AW, because ``w_ready`` needs the client's entry at the head of the order FIFO and ``aw_accept`` pushes that entry. The completion writer ``sk_queue_record`` starts a record only when its ``aw_valid`` and ``w_valid`` registers are both clear, that is, after the single W beat of the previous record has been taken and therefore after the previous AW has left the slot. At most one record AW is in the slot, the skid register of the slice stays empty and ``aw_ready`` of the record client never falls. A record AW still waits in its slot while AWREADY is low or another client is granted, and the checker covers that wait (``cover_record_aw_held``). The record stall point (``cover_record_aw_stall``) cannot be hit.
 
-While the copy client raises ``aw_cancel``, its slot takes no part in the arbitration, and the arbiter drops the AWs the slot still holds, one per cycle, with an ``aw_drop`` pulse to the client a cycle later for each. These AWs were never offered on AW, and none of them enters the order FIFO, so W never waits for their beats. An AW that the arbiter has already placed on AW stays there until AWREADY, and its beats follow as usual.
+While the output or copy client raises ``aw_cancel``, its slot takes no part in the arbitration, and the arbiter drops the AWs the slot still holds, one per cycle, with an ``aw_drop`` pulse to the client a cycle later for each. These AWs were never offered on AW, and none of them enters the order FIFO, so W never waits for their beats. An AW that the arbiter has already placed on AW stays there until AWREADY, and its beats follow as usual. Each AW of these two clients that the arbiter places on AW is reported with an ``aw_offer`` pulse a cycle later.
+
+The output writer counts the AWs it has handed to the arbiter and not yet seen offered or dropped, and it hands over the first AW of a job only when that count is zero, so every held AW belongs to one job. It raises ``aw_cancel`` while it holds AWs of a job that is killed or has had an error response of its own. The kill is registered first, so the cancel reaches the arbiter two cycles after ``job_kill``. A dropped burst still has its response entry and its beats in the writer. Each drop gives one credit, which retires a response entry of the same job in place of a B response, and the next job's first AW also waits until the credits are used, so they never retire an entry of another job. The beats go to W only while an offered burst still owes beats. When none does and a dropped burst does, the head beat belongs to the dropped burst and is discarded without a handshake, because dropped bursts follow every offered burst of their job. The event therefore still follows the last B response of the bursts that were issued, and with AWREADY held low across a kill, no AW of the killed job is offered after it (``output_cancel_drops_held_addresses`` in the finalize unit test).
 
 The copy writer ``sk_append_copy_write`` offers its next AW as soon as the previous one is taken, with up to four bursts open, so the copy client can fill its slot. The beats of a burst whose AW has not been accepted stay in the writer's 64-beat buffer and 2-beat W slice, so the copy client reaches the stall only when the two bursts in its slot and the one it offers add up to 66 beats or less. Bursts are 32 beats except the last of a plane, which means a plane must end in a short burst. With AWREADY held low, a copy of 33 K lines and 33 V lines (bursts of 32, 1, 32 and 1 beats) stalls the copy client, whether its first AW or another client's AW is waiting on AWREADY. Copies of whole 32-line or 64-line planes never do.
 
@@ -548,7 +550,7 @@ A killed context is wound down as follows:
 * The fetch issues nothing more for it, skips its returning beats in the ROB, and sends the ``job_end`` beats once all bursts of the context have returned. Lookups already in the walker are answered and released at once.
 * The decoders drop its data beats and pass ``job_end``. The tile buffers close a partial tile at the job end, the arrays run whatever they hold, and the value array drops unmatched P rows or V tiles.
 * The Q load stops after its offered read and cancels the context's reads in the control channel, so reads without an address are dropped. The score array's Q loader treats a killed context as loaded.
-* Finalize samples the kill when it accepts ``done``. A killed job skips its reads and writes, releases its context at the hand-off and sends ``EV_OUTPUT_DONE`` with success, which leaves the table's first error in place. A kill that arrives later reaches finalize through the per-job kill vector (``job_kill``, driven by the job table through ``sk_dispatch_if`` and ``sk_ctx_if``): the output writer offers no further address, gives the bursts already offered all their beats, drops the rest of the job's beats, and sends ``EV_OUTPUT_DONE`` after the responses of the bursts issued.
+* Finalize samples the kill when it accepts ``done``. A killed job skips its reads and writes, releases its context at the hand-off and sends ``EV_OUTPUT_DONE`` with success, which leaves the table's first error in place. A kill that arrives later reaches finalize through the per-job kill vector (``job_kill``, driven by the job table through ``sk_dispatch_if`` and ``sk_ctx_if``): the output writer hands over no further address, cancels the addresses it has handed to the arbiter that are not yet on AW, gives the bursts already offered all their beats, drops the rest of the job's beats, and sends ``EV_OUTPUT_DONE`` after the responses of the bursts issued.
 * The append engine stops issuing reads and writes, cancels its new-row reads that have no address yet, waits for those in flight, releases its unused translations and sends ``EV_APPEND_DONE``.
 
 The record of a killed job waits only for ``EV_OUTPUT_DONE`` and, with new rows, ``EV_APPEND_DONE``. Q load reads and walker lookups of the job can therefore still be outstanding when the record is written. The store keeps the context busy until its Q reads have returned or been dropped, and the fetch releases the late translations as they arrive.

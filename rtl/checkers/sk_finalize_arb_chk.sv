@@ -73,12 +73,12 @@ module sk_finalize_arb_chk
         .data (client_aw[client])
     );
 
-    // A cancelling client may clear the beats of withdrawn bursts from its W slice
+    // The copy client clears the beats of withdrawn bursts from its W slice
     sk_handshake_chk #(
         .WIDTH(DATA_W + STRB_W + 1)
     ) u_w_chk (
         .clk  (clk),
-        .rst_n(rst_n && !client_cancel[client]),
+        .rst_n(rst_n && !(client == CopyClient && client_cancel[client])),
         .valid(client_w_valid[client]),
         .ready(client_w_ready[client]),
         .data (client_w[client])

@@ -21,6 +21,14 @@ module sk_finalize_out_chk
     input logic [        STRB_W-1:0] w_strb,
     input logic                      w_last,
     input logic                      b_valid,
+    input logic                      aw_offer,
+    input logic                      aw_drop,
+    input logic                      discard,
+    input logic                      hand_off,
+    input logic [         JOB_W-1:0] hand_off_job,
+    input logic [               2:0] held,
+    input logic [         JOB_W-1:0] held_job,
+    input logic [               2:0] dropped_open,
     input logic                      read_pending,
     input logic                      out_in_ready,
     input logic                      error_in_ready,
@@ -93,9 +101,26 @@ module sk_finalize_out_chk
   assert property (retire && retire_last |-> event_valid)
   else $error("last response without a queued event");
 
+  // Every held address belongs to one job, so a cancel only drops bursts of that job
+  assert_held_one_job :
+  assert property (hand_off && held != '0 |-> hand_off_job == held_job)
+  else $error("address of a second job handed while the arbiter holds another");
+
+  assert_held_report :
+  assert property (aw_offer || aw_drop |-> held != '0)
+  else $error("offer or drop reported with no address held");
+
+  // Offers of a later job come only after the beats of dropped bursts are discarded
+  assert_offer_after_discard :
+  assert property (aw_offer |-> dropped_open == '0)
+  else $error("output burst offered while dropped beats wait for their discard");
+
+  cover_held_drop :
+  cover property (aw_drop);
+
   // Count data beats owed to accepted addresses
-  // Bursts of a job killed after its hand-off are dropped whole, so no beat may go out without
-  // an accepted address.
+  // Bursts of a job killed after its hand-off are left out of the data or discarded, so no beat
+  // may go out or be discarded without an accepted address.
   localparam int OwedWidth = 12;
 
   logic [OwedWidth-1:0] w_owed;
@@ -105,12 +130,16 @@ module sk_finalize_out_chk
       w_owed <= '0;
     end else begin
       w_owed <= w_owed + (aw_valid && aw_ready ? OwedWidth'(aw_beats) : '0) -
-          OwedWidth'(w_valid && w_ready);
+          OwedWidth'(w_valid && w_ready) - OwedWidth'(discard);
     end
   end
 
   assert_w_owed :
-  assert property (w_valid && w_ready |-> w_owed != '0)
+  assert property ((w_valid && w_ready) || discard |-> w_owed != '0)
   else $error("output data beat without an accepted address");
+
+  assert_discard_hidden :
+  assert property (discard |-> !w_valid)
+  else $error("output data beat discarded while offered");
 
 endmodule

@@ -120,13 +120,18 @@ module sk_finalize_arb
   assign request = held_valid & ~cancel;
   assign slot_pop = (aw_accept ? grant : '0) | drop;
 
+  // Report the fate of each held address to the cancelling clients
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      output_wr.aw_drop <= 1'b0;
-      copy_wr.aw_drop   <= 1'b0;
+      output_wr.aw_drop  <= 1'b0;
+      output_wr.aw_offer <= 1'b0;
+      copy_wr.aw_drop    <= 1'b0;
+      copy_wr.aw_offer   <= 1'b0;
     end else begin
-      output_wr.aw_drop <= drop[OutputClient];
-      copy_wr.aw_drop   <= drop[CopyClient];
+      output_wr.aw_drop  <= drop[OutputClient];
+      output_wr.aw_offer <= aw_accept && grant[OutputClient];
+      copy_wr.aw_drop    <= drop[CopyClient];
+      copy_wr.aw_offer   <= aw_accept && grant[CopyClient];
     end
   end
 

@@ -34,6 +34,8 @@ module sk_finalize_out
   localparam int BeatCountWidth = $clog2(BeatDepth + 1);
   localparam int LseShift = $clog2(LSE_PER_BEAT);
   localparam int QueuedJobsWidth = $clog2(ResponseDepth + 1);
+  localparam int HeldWidth = 3;
+  localparam int OfferedWidth = $clog2(ResponseDepth + 1);
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -79,7 +81,12 @@ module sk_finalize_out
   logic                                     aw_free;
   logic                                     issue;
   logic                                     take_job;
+  logic                                     first_burst;
+  logic                                     hand_off;
   logic                                     killed_late;
+  logic       [              HeldWidth-1:0] held;
+  logic       [              HeldWidth-1:0] credits;
+  logic       [              HeldWidth-1:0] dropped_open;
   logic                                     head_error;
   logic       [        QueuedJobsWidth-1:0] queued_jobs;
   logic                                     response_push;
@@ -145,7 +152,9 @@ module sk_finalize_out
       page_left;
   assign aw_free = !wr.aw_valid || wr.aw_ready;
   assign issue = state == SEQ_ISSUE && unclaimed >= BUFFER_COUNT_W'(burst_beats) &&
-      (aw_free || killed_late) && burst_in_ready && response_in_ready;
+      (aw_free || killed_late) && burst_in_ready && response_in_ready &&
+      (!first_burst || (held == '0 && credits == '0 && dropped_open == '0));
+  assign hand_off = issue && !killed_late;
 
   // Stop a job killed after hand-off, or whose own write came back with an error
   // Bursts already offered still get all their beats. Later bursts only drain their beats from
@@ -177,6 +186,19 @@ module sk_finalize_out
           end
         end
       endcase
+    end
+  end
+
+  // Hold back the first burst of a job until no address, credit or dropped beat of the job before
+  // is left. Every address the arbiter holds then belongs to one job, so a cancel never drops
+  // another job's burst, and no offer of the new job can pass beats that wait for their discard.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_burst <= 1'b0;
+    end else if (take_job) begin
+      first_burst <= 1'b1;
+    end else if (issue) begin
+      first_burst <= 1'b0;
     end
   end
 
@@ -224,15 +246,17 @@ module sk_finalize_out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr.aw_valid <= 1'b0;
-    end else if (issue && !killed_late) begin
+    end else if (hand_off) begin
       wr.aw_valid <= 1'b1;
     end else if (wr.aw_ready) begin
       wr.aw_valid <= 1'b0;
     end
   end
 
+  // Load the address only for a burst handed over, because a killed job's bursts keep issuing
+  // while its last address may still wait for aw_ready.
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (hand_off) begin
       wr.aw_addr  <= address;
       wr.aw_beats <= burst_beats;
     end
@@ -289,7 +313,11 @@ module sk_finalize_out
   logic                      read_pending;
   logic                      pending_last;
   logic [        STRB_W-1:0] pending_strobe;
+
   logic [BeatCountWidth-1:0] out_count;
+  logic                      out_valid;
+  logic                      out_take;
+  logic                      discard;
 
   assign beat_last = beat == burst.beats - 1'b1;
   assign buffer_read = burst_valid &&
@@ -340,11 +368,33 @@ module sk_finalize_out
       .in_valid (read_pending),
       .in_ready (out_in_ready),
       .in_data  ({buffer_data, pending_strobe, pending_last}),
-      .out_valid(wr.w_valid),
-      .out_ready(wr.w_ready),
+      .out_valid(out_valid),
+      .out_ready(out_take),
       .out_data ({wr.w_data, wr.w_strb, wr.w_last}),
       .count    (out_count)
   );
+
+  // Offer beats only for addresses offered on AW, and discard the beats of dropped addresses
+  // Dropped bursts follow every offered burst of their job, so the head beat belongs to a dropped
+  // burst exactly when no offered burst still owes beats and a dropped one does.
+  logic [OfferedWidth-1:0] offered_open;
+  logic                    w_open;
+
+  assign w_open = offered_open != '0 || wr.aw_offer;
+  assign wr.w_valid = out_valid && w_open;
+  assign discard = out_valid && !w_open && dropped_open != '0;
+  assign out_take = (wr.w_valid && wr.w_ready) || discard;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered_open <= '0;
+      dropped_open <= '0;
+    end else begin
+      offered_open <= offered_open + OfferedWidth'(wr.aw_offer) -
+          OfferedWidth'(wr.w_valid && wr.w_ready && wr.w_last);
+      dropped_open <= dropped_open + HeldWidth'(wr.aw_drop) - HeldWidth'(discard && wr.w_last);
+    end
+  end
 
   // Match write responses to bursts in order
   logic      response_valid;
@@ -352,6 +402,7 @@ module sk_finalize_out
   response_t response;
   logic      error_valid;
   logic      error_bit;
+  logic      use_credit;
   logic      burst_error;
   logic      job_error;
   logic      event_valid;
@@ -382,7 +433,7 @@ module sk_finalize_out
       .in_ready (error_in_ready),
       .in_data  (wr.b_error),
       .out_valid(error_valid),
-      .out_ready(retire && !response.empty),
+      .out_ready(retire && !response.empty && !use_credit),
       .out_data (error_bit),
       .count    (error_count)
   );
@@ -402,9 +453,9 @@ module sk_finalize_out
       .count    (event_count)
   );
 
-  assign retire = response_valid && (response.empty || error_valid) &&
+  assign retire = response_valid && (response.empty || use_credit || error_valid) &&
       (!response.job_last || event_valid);
-  assign burst_error = !response.empty && error_bit;
+  assign burst_error = !response.empty && !use_credit && error_bit;
 
   // Count the jobs whose last response is still queued
   // While the head job issues, its own last response is not queued yet, so a retiring response
@@ -447,7 +498,73 @@ module sk_finalize_out
 
   assign ev.kind = EV_OUTPUT_DONE;
 
-  // Keep every address handed to the arbiter
-  assign wr.aw_cancel = 1'b0;
+  // Track the addresses handed to the arbiter and not yet offered on AW
+  logic [JOB_W-1:0] held_job;
+  logic [JOB_W-1:0] held_job_next;
+  logic             held_killed;
+  logic [ JOBS-1:0] failed;
+
+  assign held_job_next = hand_off ? head.job : held_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= held + HeldWidth'(hand_off) - HeldWidth'(wr.aw_offer) - HeldWidth'(wr.aw_drop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_job <= held_job_next;
+  end
+
+  // Mark jobs whose own write came back with an error
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      failed <= '0;
+    end else begin
+      if (take_job) begin
+        failed[head.job] <= 1'b0;
+      end
+      if (retire && burst_error) begin
+        failed[event_head.job] <= 1'b1;
+      end
+    end
+  end
+
+  // Cancel the held addresses of a killed or failed job
+  // The kill is registered against the job of the next cycle to keep the job_kill path out of the
+  // arbiter's grant logic.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_killed <= 1'b0;
+    end else begin
+      held_killed <= job_kill[held_job_next] || failed[held_job_next];
+    end
+  end
+
+  assign wr.aw_cancel = held != '0 && held_killed;
+
+  // Count the dropped bursts whose responses never come
+  // A credit stands in for the response of one burst of the job it was dropped from. The next
+  // job waits for the credits to be used, so they never mix across jobs.
+  logic [JOB_W-1:0] credit_job;
+
+  assign use_credit = response_valid && !response.empty && credits != '0 &&
+      event_head.job == credit_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits <= '0;
+    end else begin
+      credits <= credits + HeldWidth'(wr.aw_drop) - HeldWidth'(retire && use_credit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr.aw_drop) begin
+      credit_job <= held_job;
+    end
+  end
 
 endmodule

@@ -16,6 +16,7 @@ interface sk_wr_if;
   logic               b_error;
   logic               aw_cancel;
   logic               aw_drop;
+  logic               aw_offer;
 
   modport client(
       output aw_valid,
@@ -46,6 +47,7 @@ interface sk_wr_if;
   );
 
   // A client that can withdraw the addresses still waiting in the arbiter
+  // The arbiter reports each such address it offers on AW or drops, one cycle later.
   modport cancel_client(
       output aw_valid,
       output aw_addr,
@@ -53,6 +55,7 @@ interface sk_wr_if;
       output aw_cancel,
       input aw_ready,
       input aw_drop,
+      input aw_offer,
       output w_valid,
       output w_data,
       output w_strb,
@@ -69,6 +72,7 @@ interface sk_wr_if;
       input aw_cancel,
       output aw_ready,
       output aw_drop,
+      output aw_offer,
       input w_valid,
       input w_data,
       input w_strb,

@@ -107,6 +107,7 @@ module sk_syn_append_copy
     input logic wr_copy_b_error,
     output logic wr_copy_aw_cancel,
     input logic wr_copy_aw_drop,
+    input logic wr_copy_aw_offer,
 
     // K forward buffer
     input logic fwd_k_rd_enable,
@@ -244,6 +245,7 @@ module sk_syn_append_copy
   assign wr_copy_if.b_error = wr_copy_b_error;
   assign wr_copy_aw_cancel = wr_copy_if.aw_cancel;
   assign wr_copy_if.aw_drop = wr_copy_aw_drop;
+  assign wr_copy_if.aw_offer = wr_copy_aw_offer;
 
   // Connect K forward buffer
   assign fwd_k_if.rd_enable = fwd_k_rd_enable;

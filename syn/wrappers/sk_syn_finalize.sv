@@ -76,6 +76,7 @@ module sk_syn_finalize
     output logic wr_copy_b_error,
     input logic wr_copy_aw_cancel,
     output logic wr_copy_aw_drop,
+    output logic wr_copy_aw_offer,
 
     // AXI4 write master
     output logic [AXI_ID_W-1:0] axi_w_awid,
@@ -188,6 +189,7 @@ module sk_syn_finalize
   assign wr_copy_b_error = wr_copy_if.b_error;
   assign wr_copy_if.aw_cancel = wr_copy_aw_cancel;
   assign wr_copy_aw_drop = wr_copy_if.aw_drop;
+  assign wr_copy_aw_offer = wr_copy_if.aw_offer;
 
   // Connect AXI4 write master
   assign axi_w_awid = axi_w_if.awid;

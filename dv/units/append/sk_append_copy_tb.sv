@@ -250,6 +250,9 @@ module sk_append_copy_tb
   assign wc_aw_cancel = copy_wr_bus.aw_cancel;
   assign copy_wr_bus.aw_drop = wc_aw_drop;
 
+  // The copy writer has no use for the offer report
+  assign copy_wr_bus.aw_offer = 1'b0;
+
   // Forward buffer readers
   assign fwd_k_bus.rd_enable = fk_rd_enable;
   assign fwd_k_bus.rd_ctx = fk_rd_ctx;

@@ -53,6 +53,7 @@ module sk_finalize_tb
     output logic [     Clients-1:0]              cl_b_error,
     input  logic                                 copy_aw_cancel,
     output logic                                 copy_aw_drop,
+    output logic                                 output_aw_drop,
     output logic [    AXI_ID_W-1:0]              awid,
     output logic [      ADDR_W-1:0]              awaddr,
     output logic [             7:0]              awlen,
@@ -219,6 +220,9 @@ module sk_finalize_tb
   assign axi_bus.bresp = bresp;
   assign axi_bus.bvalid = bvalid;
   assign bready = axi_bus.bready;
+
+  // Show the drops of the design's own output client
+  assign output_aw_drop = u_dut.output_wr.aw_drop;
 
   assign ev_valid = ev_bus.valid;
   assign ev_job = ev_bus.job;

@@ -189,6 +189,9 @@ class Bench:
         self.memory = {}
         self.id0_bytes = set()
         self.aw_queue = deque()
+        self.offers = []
+        self.offer_open = False
+        self.output_drops = 0
         self.w_queue = deque()
         self.b_pending = {ident: deque() for ident in range(4)}
         self.error_addresses = set()
@@ -235,6 +238,13 @@ class Bench:
         if in_flight and int(dut.write_idle.value):
             self.fail("write port idle with a burst in flight")
         awready = int(random.random() < AW_READY)
+        if int(dut.awvalid.value) and not self.offer_open:
+            self.offers.append((self.cycle, int(dut.awid.value), int(dut.awaddr.value)))
+            self.offer_open = True
+        if int(dut.awvalid.value) and awready:
+            self.offer_open = False
+        if int(dut.output_aw_drop.value):
+            self.output_drops += 1
         if int(dut.awvalid.value) and int(dut.awid.value) == 0:
             for job in self.jobs.values():
                 if job.owns(int(dut.awaddr.value)):
@@ -652,8 +662,9 @@ async def finalize_late_kill(dut):
     await bench.start()
     await bench.tick(3)
 
-    # Three bursts can be past the kill: the writer's offer, the arbiter slice and the AW register
-    in_pipe = 3
+    # Two bursts can be accepted after the kill: the one on AW and one offered in the cycle
+    # before the registered kill reaches the arbiter
+    in_pipe = 2
     for index, moment in enumerate(("reading", "released")):
         ctx = index % 2
         job = Job(index, 64, max_head_dim)
@@ -846,6 +857,79 @@ async def copy_cancel_drops_held_addresses(dut):
         AW_READY = saved
     assert not bench.errors, "\n".join(bench.errors)
     log(f"copy bursts after the cancel: {bench.bursts[3] - 1} issued and answered")
+
+
+@cocotb.test()
+async def output_cancel_drops_held_addresses(dut):
+    """With AWREADY held low and a record burst waiting on AW, a job's first output bursts wait in
+    the writer and the arbiter. The job is killed and AWREADY stays low for 200 more cycles. The
+    held bursts are dropped and never offered, the event follows, and the next job, which waits
+    for the drops, is written in full."""
+    global AW_READY
+    random.seed(int(os.environ.get("SK_SEED", "11")) + 5)
+    lanes = int(dut.LANES.value)
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    bench = Bench(dut, lanes, max_head_dim)
+    record = Client(0, 1, 20)
+    record.bursts[0]["error"] = False
+    bench.clients = [record]
+    saved = AW_READY
+    AW_READY = 0.0
+    try:
+        await bench.start()
+        await bench.tick(3)
+
+        # Park a record burst on AW, then hand two jobs to finalize
+        await bench.wait_for(lambda: int(dut.awvalid.value) and int(dut.awid.value) == 1, "record burst on AW")
+        killed = Job(0, 64, max_head_dim)
+        following = Job(1, 64, max_head_dim)
+        await bench.run_job(0, killed)
+        await bench.run_job(1, following)
+
+        # Kill job 0 once its first bursts wait behind the record burst, which is when its context
+        # is released or, with a large job, when the full write buffer stops the O reads
+        for _ in range(3000):
+            if bench.released[0]:
+                break
+            await bench.tick()
+        await bench.tick(100)
+        killed.late_kill = True
+        dut.job_kill.value = int(dut.job_kill.value) | (1 << killed.job_id)
+        kill_cycle = bench.cycle
+        log(f"job 0: killed at cycle {kill_cycle} with AWREADY low since reset")
+
+        # Hold AW for 200 cycles, then let it run again
+        await bench.tick(200)
+        drops = bench.output_drops
+        log(f"{drops} output addresses dropped while AWREADY was low")
+        AW_READY = saved
+        await bench.wait_for(lambda: not bench.jobs, "both output events", 100000)
+        await bench.wait_for(lambda: record.answered == 1, "the record response")
+        await bench.tick(20)
+    finally:
+        AW_READY = saved
+
+    # Check that nothing of job 0 reached AW and that the record burst was written
+    offered = [(cycle, address) for cycle, ident, address in bench.offers
+               if ident == 0 and killed.owns(address)]
+    if offered:
+        bench.fail(f"job 0: {len(offered)} output bursts offered, first at cycle {offered[0][0]}, "
+                   f"killed at cycle {kill_cycle}")
+    if drops < 2:
+        bench.fail(f"{drops} output addresses dropped, expected at least the LSE burst and the first output burst")
+    if bench.output_drops != drops:
+        bench.fail(f"{bench.output_drops - drops} output addresses dropped after AWREADY returned")
+    burst = record.sent[0]
+    if bench.memory.get(burst["addr"]) != burst["data"][0] & 0xFF:
+        bench.fail("record burst not written")
+    if bench.aw_queue or bench.w_queue:
+        bench.fail(f"AXI left with {len(bench.aw_queue)} bursts and {len(bench.w_queue)} beats unmatched")
+    if not (killed.checked and following.checked):
+        bench.fail("a job ended without a checked event")
+    if bench.write_beats != bench.w_handshakes:
+        bench.fail(f"write_beat pulsed {bench.write_beats} times for {bench.w_handshakes} beats")
+    assert not bench.errors, "\n".join(bench.errors)
+    log(f"job 0: {drops} addresses dropped and none offered, job 1 matches the model")
 
 
 # pytest entry
