@@ -313,7 +313,6 @@ module sk_finalize_out
   logic                      read_pending;
   logic                      pending_last;
   logic [        STRB_W-1:0] pending_strobe;
-
   logic [BeatCountWidth-1:0] out_count;
   logic                      out_valid;
   logic                      out_take;
@@ -515,7 +514,11 @@ module sk_finalize_out
   end
 
   always_ff @(posedge clk) begin
-    held_job <= held_job_next;
+    if (!rst_n) begin
+      held_job <= '0;
+    end else begin
+      held_job <= held_job_next;
+    end
   end
 
   // Mark jobs whose own write came back with an error
@@ -562,7 +565,9 @@ module sk_finalize_out
   end
 
   always_ff @(posedge clk) begin
-    if (wr.aw_drop) begin
+    if (!rst_n) begin
+      credit_job <= '0;
+    end else if (wr.aw_drop) begin
       credit_job <= held_job;
     end
   end
