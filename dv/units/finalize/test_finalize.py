@@ -82,6 +82,7 @@ class Job:
         self.late_kill = False
         self.stopped = False
         self.response_delay = None
+        self.error_delay = None
         self.error_taken = None
         self.last_offer = None
         self.aw_count = 0
@@ -190,6 +191,7 @@ class Bench:
         self.id0_bytes = set()
         self.aw_queue = deque()
         self.offers = []
+        self.accepted = []
         self.offer_open = False
         self.output_drops = 0
         self.w_queue = deque()
@@ -259,6 +261,7 @@ class Bench:
             if length > 64 or address % BEAT or address % PAGE + length * BEAT > PAGE:
                 self.fail(f"burst at {address:#x} of {length} beats crosses 4 KiB")
             self.aw_queue.append((ident, address, length))
+            self.accepted.append((self.cycle, ident, address))
             self.bursts[ident] += 1
             if ident == 0:
                 for job in self.jobs.values():
@@ -295,6 +298,9 @@ class Bench:
                 if ident == 0 and job.owns(address) and job.response_delay \
                         and response == RESP_OKAY:
                     delay = self.cycle + job.response_delay
+                if ident == 0 and job.owns(address) and job.error_delay \
+                        and response != RESP_OKAY:
+                    delay = self.cycle + job.error_delay
             queue = self.b_pending[ident]
             ready_at = max(delay, queue[-1][0] + 1) if queue else delay
             queue.append((ready_at, response, address))
@@ -930,6 +936,60 @@ async def output_cancel_drops_held_addresses(dut):
         bench.fail(f"write_beat pulsed {bench.write_beats} times for {bench.w_handshakes} beats")
     assert not bench.errors, "\n".join(bench.errors)
     log(f"job 0: {drops} addresses dropped and none offered, job 1 matches the model")
+
+
+@cocotb.test()
+async def output_error_drops_held_addresses(dut):
+    """AWREADY falls right after a job's first output burst is accepted, and that burst gets an
+    error response 2,000 cycles later, while later bursts of the job wait in the writer and the
+    arbiter. The held bursts are dropped and never offered, although AWREADY stays low for 200
+    more cycles, the job ends with a bus error, and the next job is written in full."""
+    global AW_READY
+    random.seed(int(os.environ.get("SK_SEED", "11")) + 6)
+    lanes = int(dut.LANES.value)
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    bench = Bench(dut, lanes, max_head_dim)
+    saved = AW_READY
+    try:
+        await bench.start()
+        await bench.tick(3)
+        failing = Job(0, 64, max_head_dim, bus_error=True)
+        failing.stopped = True
+        failing.error_delay = 2000
+        following = Job(1, 64, max_head_dim)
+        await bench.run_job(0, failing)
+
+        # Stall AW once the failing burst is accepted
+        await bench.wait_for(lambda: any(address == failing.out_addr for _, _, address in bench.accepted),
+                             "the failing output burst accepted")
+        AW_READY = 0.0
+        await bench.wait_for(lambda: failing.error_taken is not None, "error response of job 0")
+        error = failing.error_taken
+        log(f"job 0: error response at cycle {error} with AWREADY low, {failing.aw_count} bursts accepted")
+        await bench.tick(200)
+        drops = bench.output_drops
+        log(f"{drops} output addresses dropped while AWREADY was low")
+        AW_READY = saved
+        await bench.run_job(1, following)
+        await bench.wait_for(lambda: not bench.jobs, "both output events", 100000)
+        await bench.tick(20)
+    finally:
+        AW_READY = saved
+
+    # Nothing of job 0 is offered later than the registered error allows
+    late = [(cycle, address) for cycle, ident, address in bench.offers
+            if ident == 0 and failing.owns(address) and cycle > error + 4]
+    if late:
+        bench.fail(f"job 0: {len(late)} output bursts offered after its error response at cycle {error}, "
+                   f"first at cycle {late[0][0]}")
+    if drops == 0:
+        bench.fail("no output address was dropped after the error response")
+    if bench.aw_queue or bench.w_queue:
+        bench.fail(f"AXI left with {len(bench.aw_queue)} bursts and {len(bench.w_queue)} beats unmatched")
+    if not (failing.checked and following.checked):
+        bench.fail("a job ended without a checked event")
+    assert not bench.errors, "\n".join(bench.errors)
+    log(f"job 0: {drops} addresses dropped after its error, job 1 matches the model")
 
 
 # pytest entry
