@@ -505,7 +505,7 @@ Each slot is a two-entry register slice (``sk_reg_slice``), so a client sees ``a
 
 While the output or copy client raises ``aw_cancel``, its slot takes no part in the arbitration, and the arbiter drops the AWs the slot still holds, one per cycle, with an ``aw_drop`` pulse to the client a cycle later for each. These AWs were never offered on AW, and none of them enters the order FIFO, so W never waits for their beats. An AW that the arbiter has already placed on AW stays there until AWREADY, and its beats follow as usual. Each AW of these two clients that the arbiter places on AW is reported with an ``aw_offer`` pulse a cycle later.
 
-The output writer counts the AWs it has handed to the arbiter and not yet seen offered or dropped, and it hands over the first AW of a job only when that count is zero, so every held AW belongs to one job. It raises ``aw_cancel`` while it holds AWs of a job that is killed or has had an error response of its own. The kill is registered first, so the cancel reaches the arbiter one cycle after ``job_kill`` rises. A dropped burst still has its response entry and its beats in the writer. Each drop gives one credit, which retires a response entry of the same job in place of a B response, and the next job's first AW also waits until the credits are used, so they never retire an entry of another job. The beats go to W only while an offered burst still owes beats. When none does and a dropped burst does, the head beat belongs to the dropped burst and is discarded without a handshake, because dropped bursts follow every offered burst of their job. The event therefore still follows the last B response of the bursts that were issued, and with AWREADY held low across a kill, no AW of the killed job is offered after it (``output_cancel_drops_held_addresses`` in the finalize unit test).
+The output writer counts the AWs it has handed to the arbiter and not yet seen offered or dropped, and it hands over the first AW of a job only when that count is zero, so every held AW belongs to one job. It raises ``aw_cancel`` while it holds AWs of a job that is killed or has had an error response of its own. The kill is registered first, so the cancel reaches the arbiter one cycle after ``job_kill`` rises. A dropped burst still has its response entry and its beats in the writer. Each drop gives one credit, which retires a response entry of the same job in place of a B response, and the next job's first AW also waits until the credits are used, so they never retire an entry of another job. The beats go to W only while an offered burst still owes beats. When none does and a dropped burst does, the head beat belongs to the dropped burst and is discarded without a handshake, because dropped bursts follow every offered burst of their job. The event therefore still follows the last B response of the bursts that were issued, and with AWREADY held low across a kill, no AW of the killed job is offered after it (``output_cancel_drops_held_addresses`` in the finalize unit test, and ``output_error_drops_held_addresses`` for an error response of the job).
 
 The copy writer ``sk_append_copy_write`` offers its next AW as soon as the previous one is taken, with up to four bursts open, so the copy client can fill its slot. The beats of a burst whose AW has not been accepted stay in the writer's 64-beat buffer and 2-beat W slice, so the copy client reaches the stall only when the two bursts in its slot and the one it offers add up to 66 beats or less. Bursts are 32 beats except the last of a plane, which means a plane must end in a short burst. With AWREADY held low, a copy of 33 K lines and 33 V lines (bursts of 32, 1, 32 and 1 beats) stalls the copy client, whether its first AW or another client's AW is waiting on AWREADY. Copies of whole 32-line or 64-line planes never do.
 
