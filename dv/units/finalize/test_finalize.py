@@ -194,6 +194,7 @@ class Bench:
         self.accepted = []
         self.offer_open = False
         self.output_drops = 0
+        self.output_drop_cycles = []
         self.w_queue = deque()
         self.b_pending = {ident: deque() for ident in range(4)}
         self.error_addresses = set()
@@ -247,6 +248,7 @@ class Bench:
             self.offer_open = False
         if int(dut.output_aw_drop.value):
             self.output_drops += 1
+            self.output_drop_cycles.append(self.cycle)
         if int(dut.awvalid.value) and int(dut.awid.value) == 0:
             for job in self.jobs.values():
                 if job.owns(int(dut.awaddr.value)):
@@ -760,9 +762,9 @@ async def finalize_record_contention(dut):
 
 @cocotb.test()
 async def finalize_write_error_stop(dut):
-    """A job whose first output burst gets an error response stops offering its later bursts,
-    ends with a bus error once its accepted bursts are answered, and the job after it is written
-    in full."""
+    """A job whose first output burst gets an error response stops handing over and offering its
+    later bursts, ends with a bus error once its accepted bursts are answered, and the job after
+    it is written in full."""
     random.seed(int(os.environ.get("SK_SEED", "11")) + 3)
     lanes = int(dut.LANES.value)
     max_head_dim = int(dut.MAX_HEAD_DIM.value)
@@ -787,6 +789,12 @@ async def finalize_write_error_stop(dut):
     late = failing.last_offer - failing.error_taken
     if late > 64:
         bench.fail(f"job 0: output burst offered {late} cycles after its error response")
+
+    # Only addresses already held at the error are dropped, so the writer hands over no later one
+    handed = [cycle for cycle in bench.output_drop_cycles if cycle > failing.error_taken + 16]
+    if handed:
+        bench.fail(f"job 0: {len(handed)} output addresses handed over after its error response "
+                   f"and dropped, first at cycle {handed[0]}")
     out_bytes = 2 * failing.rows * failing.head_dim
     written = sum(1 for address in bench.id0_bytes
                   if failing.out_addr <= address < failing.out_addr + out_bytes)
