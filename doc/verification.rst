@@ -387,18 +387,18 @@ Ring control cases
 
 ``dv/tests/test_ring_control.py`` pauses, drains and aborts a ring while the job at its head is in each step of its life, and checks what the interface specification gives for that step (Descriptor rings, Failed and aborted jobs, Ordering). Most cases are built from rounds. In a round a head job and a job behind it are announced on one ring and bystanders on the others, the head job is held in one step by the memory model, the control is written, and the hold is released 300 cycles later. A job announced after the control is checked too.
 
-Every job is compared with the model, and the case fails on a second record, on a JOBS_DONE count that differs from the descriptors announced, on ERR_INFO and ERR_TAG that do not name the last failing record in ring order, and on a ring that is not empty or still reads DRAINING or ABORTING at the end. The status an abort must give is taken from the bus log after the run, from the step the job was in at the abort:
+Every job is compared with the model, and the case fails on a second record, on a JOBS_DONE count that differs from the descriptors announced, on ERR_INFO and ERR_TAG that do not name the last failing record in ring order, and on a ring that is not empty or still reads DRAINING or ABORTING at the end. The status an abort must give is taken from the bus log after the run. The abort takes effect at the clock edge that ends its APB write, and the distance to the job's last write response is counted in edges from that response's B handshake to this edge. The last write response is that of the job's outputs, LSE and new rows, all of which must have been issued:
 
 .. list-table::
    :header-rows: 1
 
-   * - Step at the abort
+   * - Job at the abort
      - Required status
-   * - No output write offered within 16 cycles of the abort
+   * - A write not yet issued, or issued and not yet answered
      - aborted
-   * - Every output line written and every write response back, or the record offered to the write port
+   * - Last write response 16 or more edges before the abort, or the record offered on AW before the abort
      - the job's own status
-   * - Output writes in flight
+   * - Last write response 0 to 15 edges before the abort
      - either
 
 An aborted job must issue no transfer more than 16 cycles after the abort and none after its record, and its record must follow the last response of its KV reads, new-row reads, output writes and append writes. A pause must keep HEAD and every job not yet dispatched where they are. A drain must raise DRAINED only when every job announced before it has its record in the completion ring, and it must leave the ring paused with the job announced after it not started.
@@ -409,11 +409,11 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - Case
      - Stimulus and check
    * - ``control_of_queued_head``
-     - The head job's descriptor read is held while the ring is paused, drained or aborted. Then, without a hold, the ring is paused 150 cycles after the doorbell and aborted 1 and 300 cycles after it, which falls before, during and after dispatch. Two jobs on a paused ring are aborted and must complete aborted while the ring stays paused.
+     - The head job's descriptor read is held while the ring is paused, drained or aborted. Then, without a hold, the ring is paused 150 cycles after the doorbell and aborted 1 and 300 cycles after it, which falls before, during and after dispatch. Two jobs on a paused ring are aborted and must complete aborted, with their tags, while the ring stays paused. The case prints how many of the two were read ahead before the abort.
    * - ``abort_of_rejected_and_unreadable_descriptors``
      - An empty ring is drained and another aborted. A paused ring then holds an unknown opcode, a stale generation, a copy beyond half a frame, a descriptor whose read returns SLVERR and an attention job, and is aborted. The first three and the last must complete aborted, and the unreadable one with bus error and tag 0.
    * - ``repeated_requests_and_disabled_engine``
-     - A second abort while the first is in progress must take the jobs announced between the two requests, and a second drain must move the recorded tail. With CTRL.ENABLE clear, an abort must still complete its queued jobs, and a drain must wait until ENABLE is set again.
+     - A second abort while the first is in progress must take the jobs announced between the two requests, and a second drain must move the recorded tail. With CTRL.ENABLE clear, an abort must still complete its queued jobs, and a drain must wait until ENABLE is set again. No descriptor of the aborted ring may be read before the abort, and none of the drained ring before ENABLE is set.
    * - ``control_of_hazard_held_head``
      - The head job reads a sequence whose appending job on ring 0 has its append B responses held, so the head job may not dispatch. After the release it must see the appended rows.
    * - ``control_during_control_reads``
@@ -429,7 +429,7 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - ``controls_at_random_moments``
      - A pause round measures the cycles from a doorbell to the record's response. Five rounds then pause, drain or abort a ring picked at random, at a moment picked at random in that span, from a fixed seed.
    * - ``control_with_record_waiting``
-     - The head job's record waits with its W data held (pause, drain and abort), then with AWREADY held low (drain and abort).
+     - The head job's record waits with its W data held (pause, drain and abort), then with AWREADY held low (drain and abort). While AWREADY is low, the KV reads of the job behind it are held as well, so that its output writes cannot reach AW ahead of the record, and the case fails if another write waits at AW for 8 cycles.
    * - ``abort_with_records_waiting_for_ring_space``
      - The completion ring has four entries and is kept full. Eight jobs finish and wait for room, two more stay queued, and the ring is aborted. The eight must keep their own status and the two must complete aborted. A drain of jobs whose records have no room must not raise DRAINED until the host frees the ring.
    * - ``abort_of_invalidation_in_its_fence``
@@ -441,18 +441,161 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - ``abort_with_copy_compress_and_invalidate``
      - A copy, a compress, an invalidate, a second copy and an attention job wait behind an append whose B responses are held, and then behind a copy whose reads are held. The ring is paused, HEAD is read and the ring is aborted. A dispatched command must complete with its own status and its data must match the model, and a queued one must complete aborted without a copy read or write.
    * - ``weights_rewritten_while_busy``
-     - Every ring holds 24 jobs with weights 3, 1, 1 and 1, which are rewritten to 1, 0, 2 and 4 once 24 jobs have read their Q. The dispatch order is taken from the Q reads. Over two rounds before the rewrite (after six warm-up dispatches), and two rounds that start 12 dispatches after it, each ring's count must lie between one round less and one round more than its weight allows, and no ring may take more dispatches in a row than its weight. Every ring is then aborted, and a job that had not read its Q must complete aborted without an output write.
+     - Every ring holds 32 single-page jobs (D=64, G=8) at the default memory timing, with weights 3, 1, 1 and 1, which are rewritten to 1, 0, 2 and 4 once 24 jobs have read their Q. The dispatch order is taken from the Q reads. Over two rounds before the rewrite (after six warm-up dispatches), and two rounds that start 12 dispatches after it, each ring's count must lie between one round less and one round more than its weight allows, and no ring may take more dispatches in a row than its weight. Every ring is then aborted, and a job that had not read its Q must complete aborted without an output write.
 
-The engine reads one descriptor ahead per ring, so with short jobs a ring often has no dispatchable head when its turn comes back, and the order falls back to plain round-robin. The weights case therefore slows its jobs, with 64 tokens at LANES=512 (32 at LANES=64) and read data offered in half of the cycles, so that a ring's next descriptor arrives before its next turn.
+On 2026-12-21, with the RTL of 1c63c52 (three descriptors read ahead per ring) and the tests of 5e1e62e, ``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_ring_control.py dv/tests/test_queue_control.py dv/tests/test_cross_cases.py dv/tests/test_abort_cases.py -k small- -n 2`` passed all 46 items in 177 s of wall time, and the first three files with ``-k default-`` passed all 38 items in 203 s, on an 8-core machine shared with other runs. The ring control items took 109 s of item time on the smallest build and 177 s on the default build. In every abort of the first three files, a job with a write not yet issued or answered completed aborted, and a job whose last write response came 20 or more edges before the abort completed with its own status. One job fell inside the 16-edge window (the job behind the head job in ``abort_swept_across_job_end`` on the default build, 9 edges after its last response), and it completed with its own status because its record was already offered on AW. The window itself is swept by the abort cases and the dispatch rule cases.
 
-``python3 -m pytest -q dv/tests/test_ring_control.py -n 2`` passed all 34 items (17 cases on both shipped builds) on 5bb5161 on 2026-12-21, in 742 s of wall time on an 8-core machine shared with other runs (load average 17 to 18). The default build simulated 259,000 cycles in 904 s of item time and the smallest build 379,000 cycles in 317 s, so the item times are not comparable with ``dv/durations.txt``. In every abort the engine completed a job without output writes as aborted, and a job whose writes had all returned with its own status. It completed the jobs caught with output writes in flight as aborted.
+The first default run on this RTL stopped ``control_with_record_waiting`` on the cycle watchdog while AWREADY was held low, with no record offered on AW. With the KV reads of the job behind the head job held during that stage, the case passes on both builds, and its check for another write waiting at AW did not fire.
+
+Descriptor read-ahead cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_read_ahead.py`` checks the read-ahead, HEAD, pause, drain and weighted round-robin rules of the interface specification (Descriptor rings) at the ports of ``sk_top``. Every job is compared with the model and must complete exactly once, and JOBS_DONE must equal the number of descriptors announced. At the end of every case the bus log must show each announced descriptor read exactly once, after its doorbell and in ring order, and no read of a ring slot that was not announced. Dispatch is taken from the first Q read of each job on the control read ID. This assumes that Q reads are issued in dispatch order, which the specification states only for an idle engine (DISPATCH_TO_Q).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``weight_shares_single_page``
+     - Every ring of 64 entries is kept at 24 announced BF16 decode jobs of one 16-token page (D=128, G=8) with 180-cycle read latency and reordering across IDs. The weights are 3, 1, 1 and 1, and then 1, 2, 4 and 8, written while every ring is backlogged. After eight dispatches are skipped at each start, 210 dispatches per weight set are counted. Each ring's share must lie within 5 points of its weight over the sum of the weights, no ring may take more dispatches in a row than its weight, and no ring may run out of announced descriptors.
+   * - ``weight_shares_long_jobs``
+     - The same with 1,024-token jobs and a backlog of 10 per ring. Every ring is aborted after the second window. This case runs in ``make regress`` only.
+   * - ``round_robin_turns``
+     - With descriptor reads answered after one cycle, every ring is paused and its heads are read ahead, PAUSE is cleared with CTRL.ENABLE clear, and ENABLE is set in one write. With weights 2, 3, 3 and 1 and 4, 1, 4 and 4 jobs, the first eight dispatches after reset must come from rings 0, 0, 1, 2, 2, 2, 3 and 0. Then ring 0 holds a descriptor with qtok 0, a job, a descriptor whose read returns SLVERR and a job, and ring 1 holds four jobs, both with weight 2. Ring 0 must dispatch one job per turn, because its rejected and unreadable heads take a dispatch of their turn.
+   * - ``abort_with_descriptors_read_ahead``
+     - A paused ring with six jobs, at most three of them read ahead, is aborted, and every job must complete aborted without a Q read while jobs announced after the abort wait for PAUSE. A ring with jobs dispatched on held pages and up to three more read ahead is aborted, and an abort is written with ENABLE clear over descriptors read ahead before ENABLE was cleared and descriptors announced after it. HEAD must then point past the recorded tail.
+   * - ``drain_with_descriptors_read_ahead``
+     - A drain is requested behind a head job whose KV reads are held, and five jobs are announced after it. DRAINED must follow the records of the three jobs up to the recorded tail, the ring must be left paused, and none of the five may read its Q before PAUSE is cleared, although they may be read ahead.
+   * - ``pause_and_enable_hold_read_ahead``
+     - A paused ring must read between one and three of its six descriptors ahead, keep HEAD at the first of them and dispatch none. With CTRL.ENABLE clear no descriptor read may start later than four cycles after the write, and nothing may dispatch. After ENABLE is set, dispatch must follow ring order. HEAD must move past a dispatched job whose KV reads are held, before its record, and STATUS.EMPTY must follow HEAD and TAIL.
+   * - ``descriptor_read_error_among_others``
+     - The third of five descriptors answers its read with SLVERR, once with the five announced together and once one at a time. It must complete with tag 0 and bus error and without a Q read, the other four must complete with success in ring order, and HEAD must end at TAIL.
+   * - ``reads_below_tail_once``
+     - Rings of 2, 4, 8 and 16 entries get one to three descriptors per doorbell until every ring has wrapped, sometimes with a repeated doorbell, with reads answered after one cycle so that a read beyond TAIL would show at once.
+   * - ``base_and_size_change_on_empty_ring``
+     - An empty ring is moved to a new BASE with 8 entries while HEAD is 3, and then to 4 entries while HEAD is 5. STATUS.EMPTY must stay set, the next descriptor must be read at the new BASE at HEAD mod 2^SIZE, and nothing may be read at the old BASE.
+   * - ``generation_checked_at_dispatch``
+     - Two descriptors are read ahead on a paused ring, and the slot is committed before PAUSE is cleared. The one that names the old generation must complete with stale slot, and the one that names the new generation with success.
+   * - ``pause_and_drain_together``
+     - PAUSE and DRAIN are written in one write and in two consecutive writes in either order, on a paused and on a running ring. With PAUSE set, nothing may dispatch, HEAD may not move and DRAINED may not rise. Every drain must end with PAUSE set and the job announced after it not started.
+   * - ``drain_end_against_pause_write``
+     - A write that clears PAUSE is swept over 14 cycles across the end of a drain, taken as the edge at which irq (DRAINED only) rises, and writes must end 0, 1 and 2 edges after it. A write that ends before that edge, at it or one edge later must leave PAUSE set, and a later one must clear it. STATUS is then read back to back across eight more drain ends, starting 0 to 7 cycles after the record's response. No read may show DRAINING and PAUSED both clear or both set, a read with DRAINING clear must return while irq is high, and a read with DRAINING set must begin its access phase before irq rises.
+
+The specification does not give the number of dispatches over which a share is taken. The cases count 210, because in a window shorter than about 160 dispatches the partial last round of a ring with weight 8 can move its share by more than 5 points. ``round_robin_turns`` compares only the first eight dispatches with a fixed order, because the specification does not say whether a ring keeps its turn while the job table is full.
+
+The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the number read ahead can be counted from the bus log. The rule that a completed descriptor counts as one dispatch is checked for rejected and unreadable descriptors, not for aborted ones, because an abort completes every descriptor up to its tail.
+
+The long-job share case simulates about two million cycles on the default build, so it is collected only when ``SK_REGRESS_SEEDS`` is set, as ``test_read_ahead_regress[BUILD-weight_shares_long_jobs]`` with a wall-clock limit of four hours. On the smallest build both share cases run at D=64, the largest head dimension that build allows.
+
+``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k small- -n 1`` passed 10 of the 11 items that ``make test`` collects on the smallest build, on 7e0e58e on 2026-12-21, and ``-k default-`` with ``-n 2`` passed the same 10 on the default build. ``drain_end_against_pause_write`` failed on both builds and is a known issue. In the second STATUS poll, a read that returned at the edge at which irq rose showed 0x8, so DRAINING had cleared one edge before PAUSE was set and DRAINED was raised. The writes of the PAUSE sweep ended 1 edge before to 12 edges after the drain end, and each one left PAUSE as required. The run times below are from ``pytest --durations``, on an 8-core machine shared with other simulations and a synthesis run (load average 4 to 9).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Default build
+     - Smallest build
+   * - ``weight_shares_single_page``
+     - 98 s
+     - 70 s
+   * - ``weight_shares_long_jobs`` (``make regress``)
+     - 1,199 s
+     - 1,620 s
+   * - ``round_robin_turns``
+     - 6 s
+     - 5 s
+   * - ``abort_with_descriptors_read_ahead``
+     - 167 s
+     - 7 s
+   * - ``drain_with_descriptors_read_ahead``
+     - 5 s
+     - 4 s
+   * - ``pause_and_enable_hold_read_ahead``
+     - 6 s
+     - 5 s
+   * - ``descriptor_read_error_among_others``
+     - 4 s
+     - 3 s
+   * - ``reads_below_tail_once``
+     - 6 s
+     - 6 s
+   * - ``base_and_size_change_on_empty_ring``
+     - 7 s
+     - 5 s
+   * - ``generation_checked_at_dispatch``
+     - 3 s
+     - 3 s
+   * - ``pause_and_drain_together``
+     - 13 s
+     - 8 s
+   * - ``drain_end_against_pause_write``
+     - 29 s, failed
+     - 15 s, failed
+
+Every share measured equals the weight over the sum of the weights, and the dispatch order repeats one round of the weights (for example 012300 for weights 3, 1, 1 and 1). No ring took more dispatches in a row than its weight, and no ring ran out of announced descriptors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Jobs
+     - Build
+     - Weights
+     - Dispatches per ring in 210
+     - Shares
+   * - 16 tokens
+     - default
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 16 tokens
+     - default
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+   * - 16 tokens
+     - smallest
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 16 tokens
+     - smallest
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+   * - 1,024 tokens
+     - default
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 1,024 tokens
+     - default
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+   * - 1,024 tokens
+     - smallest
+     - 3, 1, 1, 1
+     - 105, 35, 35, 35
+     - 50.0%, 16.7%, 16.7%, 16.7%
+   * - 1,024 tokens
+     - smallest
+     - 1, 2, 4, 8
+     - 14, 28, 56, 112
+     - 6.7%, 13.3%, 26.7%, 53.3%
+
+The 16-token shares come from the ``make test`` runs above. The 1,024-token shares on the default build come from ``SK_REGRESS_SEEDS=1 SK_REGRESS_BUILDS=default SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k default-weight_shares_long -n 1`` on 7e0e58e, which simulated 1.8 million cycles before the abort. On the smallest build they come from ``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 SK_SIM_TIMEOUT=5400 python3 -m pytest -q dv/tests/test_read_ahead.py -k small-weight_shares_long -n 1``, which simulated 7.1 million cycles. That run took the case from ``make test`` before it moved to ``make regress``, with the same stimulus and window.
+
+``weights_rewritten_while_busy`` passed on both builds (12 s default, 9 s smallest) and ``weighted_rings`` of ``test_queues.py`` passed on both (169 s default, 14 s smallest). The weights case dispatched 012300 before the rewrite and 3333012233330122 after it on the smallest build.
 
 Dispatch rule cases
 ~~~~~~~~~~~~~~~~~~~
 
-Five rules of the interface specification decide how a control written over APB meets the work of a ring: the abort of a job whose output writes are in flight, the meaning of HEAD, PAUSE and DRAIN written together, the edge from which a commit is seen by a dispatch, and the Q reads of fully masked rows. ``dv/tests/test_dispatch_rules.py`` holds one case for each rule, and the table below also names the cases of other files that check the same rule under other stimulus.
+Seven rules of the interface specification decide how a control written over APB meets the work of a ring: the abort of a job whose output writes are in flight, the meaning of HEAD, the edge at which a CTRL write takes PAUSE and DRAIN, the edge at which a drain ends, a drain on a paused ring, the edge from which a commit is seen by a dispatch, and the Q reads of fully masked rows. ``dv/tests/test_dispatch_rules.py`` holds one case for each rule, and the table below also names the cases of other files that check the same rule under other stimulus.
 
-Where a rule is stated at a clock edge, the case drives the APB write on the pins so that its transfer ends at a chosen edge, and a watch on the pins confirms that edge. Edges are counted as the memory model counts cycles, so a handshake logged at cycle n completes at edge n + 1. These cases run with fixed read latency and without stalls, and each run starts from reset, so that it repeats every edge of the reference run up to the control write.
+Where a rule is stated at a clock edge, the case drives the APB transfer on the pins so that it ends at a chosen edge, and a watch on the pins confirms that edge. Edges are counted as the memory model counts cycles, so a handshake logged at cycle n completes at edge n + 1, and ``irq`` seen high in cycle n was raised by edge n. These cases run with fixed read latency and without stalls, and each run starts from reset, so that it repeats every edge of the reference run up to the control write.
+
+A register read that ends at edge R returns the state of one of its two access-phase cycles, that is the state left by edge R - 2 or by edge R - 1. The specification does not say which. ``drain_end_edges`` therefore takes the lag from IRQ_STATUS against ``irq``, which rises at the edge that raises DRAINED, and requires the same lag of RING_CTRL and RING_STATUS. Both builds give a lag of 2, so a read reports the state left by the edge two before the one that ends it.
 
 .. list-table::
    :header-rows: 1
@@ -477,14 +620,22 @@ Where a rule is stated at a clock edge, the case drives the APB write on the pin
      - ``pause_and_enable_hold_read_ahead``, ``abort_with_descriptors_read_ahead``, ``drain_with_descriptors_read_ahead``
      - ``test_read_ahead.py``
      - HEAD with several descriptors read ahead on paused, disabled, aborted and drained rings.
-   * - PAUSE and DRAIN: a CTRL write takes PAUSE as written and DRAIN in the same cycle, and a drain on a paused ring dispatches nothing and ends only in a cycle with PAUSE clear (Registers, descriptor rings)
+   * - PAUSE and DRAIN: a CTRL write takes PAUSE as written and DRAIN at the edge that ends its APB transfer, so a dispatch at that edge or later follows the written PAUSE (Registers, descriptor rings). DISPATCH_TO_Q = 9 (Registers, configuration slots)
+     - ``pause_write_edge``
+     - ``test_dispatch_rules.py``
+     - A run without a CTRL write gives the dispatch edge, 9 edges before the edge that first samples the job's Q read on an otherwise idle engine. Runs from reset then set PAUSE by a write that ends at every edge within 2 of the dispatch edge and clear it 400 edges later. A write ending at or before the dispatch edge must hold the job until the clearing write and dispatch it at that write's edge, and a later write must leave the Q read on its reference edge. Further runs set PAUSE before the doorbell and clear it by a write ending at every edge from 2 before to 3 after the dispatch edge, and the job must be dispatched at the later of the write's edge and the dispatch edge.
+   * - End of a drain: DRAINING clears, PAUSE sets and DRAINED[q] is raised at one edge, and a CTRL write clearing PAUSE that ends at that edge or the next leaves PAUSE set (Registers, descriptor rings)
+     - ``drain_end_edges``
+     - ``test_dispatch_rules.py``
+     - One job is announced and drained at fixed edges after reset, with ``irq`` enabled for DRAINED of its ring alone, and a reference run gives the edge at which ``irq`` rises. Nine runs then read RING_STATUS, RING_CTRL and IRQ_STATUS back to back, starting one edge later in each run, so that every register is read by a transfer ending at every edge from 4 before to 5 after the ``irq`` edge. DRAINING (RING_STATUS and RING_CTRL bit 1), PAUSE (bit 0 of both) and DRAINED must each change exactly once and all in the same read, 1 or 2 edges after the ``irq`` edge. Seven more runs clear PAUSE by a write ending at every edge from 2 before to 4 after the ``irq`` edge. PAUSE must read 1 after the drain when the write ends at most one edge after the ``irq`` edge and 0 otherwise. The ``irq`` edge must be the same in every run.
+   * - Drain on a paused ring: a drain on a ring with PAUSE set dispatches nothing and ends only in a cycle with PAUSE clear (Registers, descriptor rings)
      - ``pause_and_drain_edges``
      - ``test_dispatch_rules.py``
      - CTRL writes end at set edges: PAUSE and DRAIN in one write, and DRAIN then PAUSE and PAUSE then DRAIN (PAUSE kept set) 3, 4 and 6 edges apart. The ring holds one descriptor read ahead, two descriptors announced by a TAIL write three edges before, or none. While PAUSE is set, STATUS must show PAUSED and DRAINING, DRAINED must stay clear and HEAD must not move, also after every job dispatched before PAUSE has completed. After PAUSE is cleared, the drain must end with every job up to the recorded tail completed and PAUSE set again, and a job announced after the request must not start until PAUSE is cleared once more.
    * - \
      - ``pause_and_drain_together``, ``drain_end_against_pause_write``
      - ``test_read_ahead.py``
-     - The same orders with register writes back to back, and a write that clears PAUSE swept over 14 edges around the end of a drain. PAUSE must read 1 when the write ends at or before the edge that raises DRAINED.
+     - The same orders with register writes back to back, and a write that clears PAUSE swept over 14 edges around the end of a drain. PAUSE must read 1 when the write ends before the edge that raises DRAINED, at it or one edge later.
    * - Commit edge: a commit takes effect at the edge that ends its APB transfer, and a dispatch at that edge or earlier uses the old generation. DISPATCH_TO_Q = 9 (Registers, configuration slots)
      - ``commit_edge``
      - ``test_dispatch_rules.py``
@@ -502,7 +653,7 @@ Where a rule is stated at a clock edge, the case drives the APB write on the pin
      - ``test_dispatch_rules.py``
      - Six jobs pass validation: causal and windowed jobs with some or all query tokens fully masked, an empty range of 64 rows, and 64 rows without a masked row. Masked rows and the area past row R - 1 hold NaN and infinity patterns. Every line of rows 0 to R - 1 must be read, no other line of the area, and masked rows must hold +0 outputs and an LSE of 0xFF800000. Jobs rejected for start above end or a stale generation must read nothing, and an empty-range job whose Q load waits behind a held ARREADY must still read every row.
 
-The specification gives the edge at which an abort or a commit takes effect, but not the edge of a PAUSE or DRAIN write, nor how soon a drain of an empty ring ends. ``pause_and_drain_edges`` therefore accepts an empty ring whose drain ended before the PAUSE write that followed the DRAIN write, and ``drain_end_against_pause_write`` accepts either PAUSE value when the write ends one edge after DRAINED is raised.
+The specification does not say how soon a drain of an empty ring ends. ``pause_and_drain_edges`` therefore accepts an empty ring whose drain ended before the PAUSE write that followed the DRAIN write.
 
 ``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_dispatch_rules.py -k default- -n 2`` and the same command with ``-k small-`` passed all ten items (the five cases on both shipped builds) on the RTL of 1c63c52 on 2026-12-21. The machine had 8 cores and was shared with other simulations and a synthesis (load average 10 to 16), so the times below, taken from the cocotb report without the build, vary with the load.
 
@@ -621,6 +772,98 @@ The error trials run with 40 to 64 cycles of read latency and 8 to 32 cycles of 
 ``make regress`` also collects ``test_bus_errors_cross_regress``, which runs the seven error cases that alternate the responses with both responses at every position.
 
 ``python3 -m pytest -q dv/tests/test_bus_errors.py -n 2`` ran the 22 items (11 cases on both shipped builds) on the RTL of 66ac9bf on 2026-12-21, in 574 s of wall time on a machine loaded to 14 to 18 by other runs. The cases simulated 13,000 to 26,000 cycles on the default build and 14,000 to 70,000 on the smallest build. Three items failed, because a failed job went on issuing requests. After an error on the first beat of the first Q or new-row burst, the job still issued the control reads it had handed to the read channel, 100 to 480 cycles after the failing burst. After an error response to an output or LSE burst, the job still wrote the rest of its output, up to 1,500 cycles later. The read channel now drops a cancelled context's requests that have not reached AR, and finalize stops offering a job's bursts once one of its own writes fails. Errors on K, V, table line and row writes stopped the job's requests within the allowance before these fixes, and every record followed the job's last data transfer. The engine reads one descriptor and one table line per burst, so for these clients the three positions are three single-beat bursts. A record is one beat, and the LSE of 48 rows is one burst of three beats. A failed copy or compress goes on with up to four copy bursts after the error, which the specification does not forbid.
+
+Command error cases
+~~~~~~~~~~~~~~~~~~~
+
+A copy or compress command that meets an error response must stop by the rule that the interface specification gives for it (Failed and aborted jobs, Ordering). ``dv/tests/test_command_errors.py`` checks this rule with one failing read beat or write burst per trial. A clean run of the command first gives its bursts on the bus log (copy reads on read port 1 with ID 15, copy writes with ID 3). The command is then announced again on ring 0 with a new destination frame, once a 1,024-token attention job on ring 1 has started its KV reads, so that the other context runs across the error. The memory model answers one beat of the chosen read burst with SLVERR or DECERR and 0xA5 in every byte, or it answers the chosen write burst as a whole.
+
+The error goes on the first beat of the first burst, a middle beat of the middle burst, or the last beat of the burst three quarters of the way through the command, and on a write the whole burst fails. The last beat of the last burst has a case of its own. A compress that falls back to raw planes reads and writes every line twice, so its error is armed only after the earlier bursts over the same line have been accepted.
+
+A trial fails when any of the following is seen:
+
+- the error lands on another burst or beat than the clean run gave, in which case the trial was not produced,
+- a read or write address of the command is offered (VALID raised) more than 64 cycles after the error handshake, which is the failing read beat or the B response,
+- an accepted write burst lacks W beats or its response, or a read burst lacks its last beat,
+- the command does not complete exactly once, with bus error and its own tag, or its record is offered before the last response of its bursts,
+- ERR_INFO, ERR_TAG or the ERROR interrupt do not name the command,
+- the attention job does not run across the error (first KV read before it, record after it), or it differs from the model in any bit,
+- the next short copy (40 K and 24 V lines) or, after a compress, the next compress of the same source, fails or differs from the model.
+
+The last check shows that no later destination holds a beat of the failed command. The model completes a failed command with bus error and treats its whole destination frame as unspecified, and the bus memory is compared with the model's at the end of every case. Note that the interface specification gives no values for word 3 of a failed compress record (result_format, k_lines and v_lines), so the cases do not check that word.
+
+The copy moves both planes of a frame (512 lines each). The compress slot has D=128 (64 on the smallest build), G=1 and P=64, and its source holds normally distributed BF16 values. The fallback source holds random bit patterns without NaN or infinity, which no Rice stream shortens.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - ``copy_read_errors``
+     - Six trials on copy reads, one per position and response, then a clean copy.
+   * - ``copy_write_errors``
+     - The same on copy writes.
+   * - ``compress_read_errors``
+     - The same on compress reads.
+   * - ``compress_write_errors``
+     - The same on compress writes.
+   * - ``errors_on_the_last_transfer``
+     - The last read beat and the last write response of a copy and of a compress, where nothing is left to stop. The responses alternate.
+   * - ``errors_with_ready_held``
+     - AWREADY is held low from the address handshake of the failing burst until 200 cycles after its response, on the first copy write. ARREADY of read port 1 is held the same way on a middle compress read, in the V plane.
+   * - ``compress_fallback_errors``
+     - A compress that falls back to raw planes fails at each position of its reads and of its writes, in the compressed pass and in the raw pass. The responses alternate.
+   * - ``copy_after_raw_fallback``
+     - A short copy follows a clean compress that fell back to raw planes, and then one whose first read failed.
+
+The interface specification gives the same stop rule for an aborted attention job, and ``dv/tests/test_abort_write_hold.py`` checks it while the job's writes wait for AWREADY. The job on ring 0 has 64 rows (8 query tokens, G=8) over 48 tokens with D=256 (64 on the smallest build), and a 160-token decode of another sequence runs on ring 1 in the other context. A clean run of the same job gives the order of its write bursts, which is the LSE burst and then the output bursts on both builds. The write port model then holds AWREADY low as soon as the job has had a set number of addresses accepted, so that the hold starts on the LSE burst (``hold_on_lse_burst``), before the first output burst (``hold_before_first_output_burst``) or between two output bursts (``hold_between_output_bursts``). The ring is aborted 40 cycles after the job's next address is offered, and AWREADY is released 300 cycles after the abort. The job must complete aborted, and its offered address must stay offered through the hold. It may offer no other write address more than 16 cycles after the abort, as in the ring control cases, and none after its record. Every burst it issued must have all its data beats and its response before the record. In ``hold_across_kv_read_error`` AWREADY is held from the job's start, the first beat of its K plane fails with SLVERR, and the ring is aborted 100 cycles after that beat. That job failed before the abort, so it must keep bus error and offer no write address later than 64 cycles after the error. In every case the decode on ring 1 must match the model bit for bit, and a job announced on ring 0 after the abort must succeed.
+
+Both files were run on the RTL of 1c63c52 on 2026-12-21 with ``SK_BUILD_JOBS=2 python3 -m pytest -q <file> -k "small-" -n 2``, and with ``-k "default-"`` for the default build, on an 8-core machine shared with other runs (load average 10 to 12). The times are the simulator's real time from the cocotb summary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Smallest build
+     - Default build
+   * - ``copy_read_errors``
+     - passed, 57 s
+     - passed, 35 s
+   * - ``copy_write_errors``
+     - passed, 61 s
+     - passed, 36 s
+   * - ``compress_read_errors``
+     - passed, 50 s
+     - passed, 63 s
+   * - ``compress_write_errors``
+     - passed, 52 s
+     - passed, 44 s
+   * - ``errors_on_the_last_transfer``
+     - passed, 52 s
+     - passed, 39 s
+   * - ``errors_with_ready_held``
+     - passed, 19 s
+     - passed, 18 s
+   * - ``compress_fallback_errors``
+     - passed, 54 s
+     - passed, 69 s
+   * - ``copy_after_raw_fallback``
+     - passed, 17 s
+     - passed, 16 s
+   * - ``hold_on_lse_burst``
+     - passed, 20 s
+     - passed, 18 s
+   * - ``hold_before_first_output_burst``
+     - passed, 18 s
+     - failed, 21 s
+   * - ``hold_between_output_bursts``
+     - passed, 21 s
+     - failed, 19 s
+   * - ``hold_across_kv_read_error``
+     - passed, 7 s
+     - passed, 8 s
+
+In the 37 command error trials of each build, the default build offered no copy address after the error handshake, and the smallest build offered one, 3 cycles after it. The record was offered 11 to 448 cycles after the error on the smallest build and 11 to 723 cycles on the default build. In the write-hold cases the engine sent the data beats of the held burst ahead of its address, 44 cycles before the abort, which AXI allows. On the default build the two failing cases held a 24-beat output burst that ends at a 4 KiB boundary. Once it was accepted, the engine offered the 40-beat burst that continues the same output past the boundary, 301 cycles after the abort, although its address had not been offered when the abort arrived. On the smallest build the held burst was the job's last write in both cases. The aborted job's record came 600 to 2,000 cycles after the abort, and its cycles field was within 4% of the clean run's, so the abort did not shorten the rest of the job's work.
 
 Codec and arithmetic limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -761,7 +1004,7 @@ On the RTL of 66ac9bf two cases stopped on checker assertions, and both were fau
 Cross cases
 ~~~~~~~~~~~
 
-``dv/tests/test_cross_cases.py`` combines ring control, slot commits, decode errors and bus errors at the top level, where the earlier cases took them one at a time. Every job is compared with the model, and every descriptor must complete exactly once with the status that the specification gives for the stimulus. Every case runs on both builds.
+``dv/tests/test_cross_cases.py`` combines ring control, slot commits, decode errors and bus errors at the top level, where the earlier cases took them one at a time. Every job is compared with the model, and every descriptor must complete exactly once with the status that the specification gives for the stimulus. A dispatched attention job of an aborted ring follows the rule of the ring control cases above, unless it fails on its own, in which case it may complete with its own status. Every case runs on both builds.
 
 .. list-table::
    :header-rows: 1
@@ -771,7 +1014,7 @@ Cross cases
    * - ``commits_against_abort_drain_and_pause``
      - Slot 1 cycles through three configurations while ring 2 is paused, toggled, drained and aborted. Jobs held by PAUSE across a commit must complete with stale slot. Jobs that race a commit must run with the configuration of the generation they name or complete with stale slot, and stale slot only when a commit fell between their doorbell and their record. Jobs announced after a drain request or an abort wait for PAUSE to clear, and jobs still queued when the ring was paused and then aborted must complete aborted, not stale.
    * - ``abort_of_rejected_descriptors_with_engine_disabled``
-     - With CTRL.ENABLE clear, ring 1 holds a stale attention job, a stale compress, an unknown opcode, a copy above half a frame, a valid job, a copy and an invalidation. None may complete until the ring is aborted, and then all must complete aborted while ENABLE is still clear. Jobs announced after the abort wait for ENABLE.
+     - With CTRL.ENABLE clear, ring 1 holds a stale attention job, a stale compress, an unknown opcode, a copy above half a frame, a valid job, a copy and an invalidation. None may complete until the ring is aborted, and then all must complete aborted while ENABLE is still clear. Jobs announced after the abort wait for ENABLE. No descriptor may be read before the abort, and none announced after it before ENABLE is set.
    * - ``abort_of_paused_ring_with_drain_waiting``
      - Three jobs are queued on a paused ring, a drain is requested, and the ring is aborted while the drain waits. The jobs must complete aborted, and DRAINED must not be raised while PAUSE is still set.
    * - ``abort_over_unreadable_descriptor``

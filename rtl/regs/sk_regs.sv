@@ -38,12 +38,6 @@ module sk_regs
   localparam int IrqBits = IRQ_DRAINED_LSB + QUEUES;
   localparam logic [4:0] SizeReset = 5'd4;
   localparam logic [5:0] FrameShiftReset = 6'd13;
-  localparam logic [4:0] CringBaseLo = 5'h00;
-  localparam logic [4:0] CringBaseHi = 5'h04;
-  localparam logic [4:0] CringSize = 5'h08;
-  localparam logic [4:0] CringHead = 5'h0C;
-  localparam logic [4:0] CringTail = 5'h10;
-  localparam logic [APB_ADDR_W-1:0] ErrSlot = 12'h030;
   localparam int CtrlPause = 0;
   localparam int CtrlDrain = 1;
   localparam int CtrlAbort = 2;
@@ -102,6 +96,7 @@ module sk_regs
   logic       [      QUEUES-1:0][             7:0] ring_weight;
   logic       [      QUEUES-1:0]                   ring_pause;
   logic       [      QUEUES-1:0]                   ring_empty;
+  logic       [      QUEUES-1:0]                   ring_draining;
   logic       [      QUEUES-1:0]                   drain_request;
   logic       [      QUEUES-1:0]                   abort_request;
 
@@ -295,6 +290,11 @@ module sk_regs
         ring_size_code[q]
     )) == '0;
 
+    // Show DRAINING until the edge that sets PAUSE and DRAINED
+    // The ring ends its drain one edge before the register bank takes the drained pulse, so
+    // DRAINING alone would read clear for a cycle on a ring that is not yet paused.
+    assign ring_draining[q] = stat.ring_draining[q] || stat.ring_drained[q];
+
     always_comb begin
       cfg.ring[q].base = {ring_base[q], 6'd0};
       cfg.ring[q].size_log2 = ring_size_code[q];
@@ -313,19 +313,19 @@ module sk_regs
       cring_head <= '0;
     end else if (write_enable && cring_select) begin
       case (apb_paddr[4:0])
-        CringBaseLo: begin
+        REG_CRING_BASE_LO[4:0]: begin
           cring_base[31:6] <= (cring_base[31:6] & keep_mask[31:6]) | write_bits[31:6];
         end
-        CringBaseHi: begin
+        REG_CRING_BASE_HI[4:0]: begin
           cring_base[63:32] <= (cring_base[63:32] & keep_mask) | write_bits;
         end
-        CringSize: begin
+        REG_CRING_SIZE[4:0]: begin
           if (apb_pstrb[0]) begin
             cring_size <= apb_pwdata[4:0];
             cring_size_code <= size_code(apb_pwdata[4:0]);
           end
         end
-        CringHead: begin
+        REG_CRING_HEAD[4:0]: begin
           cring_head <= (cring_head & keep_mask[15:0]) | write_bits[15:0];
         end
         default: ;
@@ -399,7 +399,7 @@ module sk_regs
         REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable);
         REG_ERR_INFO: read_data = {8'd0, err_lost_status, 6'd0, err_queue, err_status};
         REG_ERR_TAG: read_data = {err_index, err_tag};
-        ErrSlot: read_data = APB_DATA_W'(err_slot);
+        REG_ERR_SLOT: read_data = APB_DATA_W'(err_slot);
         default: hit = 1'b0;
       endcase
     end else if (ring_select) begin
@@ -413,12 +413,12 @@ module sk_regs
         RING_WEIGHT: read_data = APB_DATA_W'(ring_weight[ring_number]);
         RING_CTRL: begin
           read_data[CtrlPause] = ring_pause[ring_number];
-          read_data[CtrlDrain] = stat.ring_draining[ring_number];
+          read_data[CtrlDrain] = ring_draining[ring_number];
           read_data[CtrlAbort] = stat.ring_aborting[ring_number];
         end
         RING_STATUS: begin
           read_data[0] = ring_pause[ring_number];
-          read_data[1] = stat.ring_draining[ring_number];
+          read_data[1] = ring_draining[ring_number];
           read_data[2] = stat.ring_aborting[ring_number];
           read_data[3] = ring_empty[ring_number];
         end
@@ -427,11 +427,11 @@ module sk_regs
     end else if (cring_select) begin
       hit = 1'b1;
       case (apb_paddr[4:0])
-        CringBaseLo: read_data = {cring_base[31:6], 6'd0};
-        CringBaseHi: read_data = cring_base[63:32];
-        CringSize: read_data = APB_DATA_W'(cring_size);
-        CringHead: read_data = APB_DATA_W'(cring_head);
-        CringTail: read_data = APB_DATA_W'(stat.cring_tail);
+        REG_CRING_BASE_LO[4:0]: read_data = {cring_base[31:6], 6'd0};
+        REG_CRING_BASE_HI[4:0]: read_data = cring_base[63:32];
+        REG_CRING_SIZE[4:0]: read_data = APB_DATA_W'(cring_size);
+        REG_CRING_HEAD[4:0]: read_data = APB_DATA_W'(cring_head);
+        REG_CRING_TAIL[4:0]: read_data = APB_DATA_W'(stat.cring_tail);
         default: hit = 1'b0;
       endcase
     end else if (counter_select) begin
