@@ -823,7 +823,7 @@ Copy writes k_lines lines of the source frame's K plane and v_lines lines of its
 Failed and aborted jobs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every descriptor completes exactly once, with one record. The cycles field counts from dispatch until the completion writer hands the record to the write master, which happens only after every write of the job has its write response. A record that then waits behind other clients' bursts for the AXI write channel does not count that wait, because the record's data is fixed when it is handed over. When a job meets several errors, its status is that of the first one detected, and which one that is depends on timing. A descriptor that cannot be read completes with tag 0 and bus error. A record write that returns an error response still advances CRING_TAIL, counts once in JOBS_DONE and once in JOBS_FAILED, raises COMPLETION and ERROR, counts once in RECORDS_LOST, and sets ERR_INFO to status 8 (record lost) with the record's queue and its own status, ERR_TAG to its tag and ring_index, and ERR_SLOT to the completion-ring index it was written to. That slot holds no valid record, and RECORDS_LOST tells you how many were lost since the last clear. A compress command that falls back to raw planes reports result_format 0 and k_lines and v_lines equal to the raw plane length (2PD/64). A failed or aborted attention job stops issuing reads and writes. A read or write of the job whose address has not been offered on AR or AW (VALID raised) when the engine learns of the failure (an error response, a decode error, an invalid translation or the abort) is never issued. An address already offered stays offered until its handshake, as AXI requires, and only the bursts whose address handshake has completed return their data or responses. The engine learns of an error response within a few cycles of taking it, and the top-level cases allow 64 cycles. Its output and LSE buffers hold unspecified data (some rows may have been written). Its new rows may or may not have been written to their pages; you must treat them as not appended and run the step again. Its record is written only when none of its data reads (K and V bursts, new rows) and none of its writes is in flight. A block-table line read or a Q read issued for it may still return after the record, and is discarded. Other jobs, including the other context's job, are never affected.
+Every descriptor completes exactly once, with one record. The cycles field counts from dispatch until the completion writer hands the record to the write master, which happens only after every write of the job has its write response. A record that then waits behind other clients' bursts for the AXI write channel does not count that wait, because the record's data is fixed when it is handed over. When a job meets several errors, its status is that of the first one detected, and which one that is depends on timing. A descriptor that cannot be read completes with tag 0 and bus error. A record write that returns an error response still advances CRING_TAIL, counts once in JOBS_DONE and once in JOBS_FAILED, raises COMPLETION and ERROR, counts once in RECORDS_LOST, and sets ERR_INFO to status 8 (record lost) with the record's queue and its own status, ERR_TAG to its tag and ring_index, and ERR_SLOT to the completion-ring index it was written to. That slot holds no valid record, and RECORDS_LOST tells you how many were lost since the last clear. A compress command that falls back to raw planes reports result_format 0 and k_lines and v_lines equal to the raw plane length (2PD/64). A failed or aborted attention job stops issuing reads and writes. A read or write of the job whose address has not been offered on AR or AW (VALID raised) when the engine learns of the failure (an error response, a decode error, an invalid translation or the abort) is never issued. An address already offered stays offered until its handshake, as AXI requires, and only the bursts whose address handshake has completed return their data or responses. The engine learns of an error response within a few cycles of taking it, and the top-level cases allow 64 cycles. It learns of an abort within 16 cycles of the edge that ends the ABORT write, also while an address of the job waits for AWREADY or ARREADY. Its output and LSE buffers hold unspecified data (some rows may have been written). Its new rows may or may not have been written to their pages; you must treat them as not appended and run the step again. Its record is written only when none of its data reads (K and V bursts, new rows) and none of its writes is in flight. A block-table line read or a Q read issued for it may still return after the record, and is discarded. Other jobs, including the other context's job, are never affected.
 
 A copy or compress command fails only with bus error, and stops by the same rule: once the engine learns of an error response to one of its reads or writes, no read or write of the command whose address has not been offered is issued (a write burst whose address was offered gets all its data beats), and its record is written only when none of its reads and writes is in flight. The destination frame then holds unspecified data.
 
