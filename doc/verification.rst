@@ -873,6 +873,8 @@ Both files were run on the RTL of 1c63c52 on 2026-12-21 with ``SK_BUILD_JOBS=2 p
 
 In the 37 command error trials of each build, the default build offered no copy address after the error handshake, and the smallest build offered one, 3 cycles after it. The record was offered 11 to 448 cycles after the error on the smallest build and 11 to 723 cycles on the default build. In the write-hold cases the engine sent the data beats of the held burst ahead of its address, 44 cycles before the abort, which AXI allows. On the default build the two failing cases held a 24-beat output burst that ends at a 4 KiB boundary. Once it was accepted, the engine offered the 40-beat burst that continues the same output past the boundary, 301 cycles after the abort, although its address had not been offered when the abort arrived. On the smallest build the held burst was the job's last write in both cases. The aborted job's record came 600 to 2,000 cycles after the abort, and its cycles field was within 4% of the clean run's, so the abort did not shorten the rest of the job's work.
 
+The same runs were repeated on the RTL of 0766da9, which changes the queue, register and Q store units. All twelve smallest-build items passed, and the four write-hold cases on the default build gave the same results. The two failing default-build cases are listed in ``dv/known_issues.txt`` until the output writer stops the remainder of a split burst. With the hold moved one burst later, onto the 40-beat second part of a split output burst, the default build offered nothing of the job after the abort.
+
 Codec and arithmetic limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
