@@ -660,7 +660,7 @@ A record is 32 bytes, written as one beat with 32 byte strobes.
    * - 3
      - 1:0
      - result_format
-     - compress: format written (0 BF16, 2 compressed). Word 3 is 0 for every other command
+     - compress: format written (0 BF16, 2 compressed). Word 3 is 0 for every other command, and unspecified for a compress that fails
    * - 3
      - 15:4
      - k_lines

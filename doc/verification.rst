@@ -767,7 +767,7 @@ The error trials run with 40 to 64 cycles of read latency and 8 to 32 cycles of 
    * - ``errors_with_slow_bursts_in_flight``
      - The first K beat of the decode fails while every other KV burst of the job is answered 2,000 cycles later. Then the first row burst of the step gets DECERR while the responses to its other row bursts come 2,000 cycles later. The record must wait for all of them.
    * - ``copy_and_compress_errors``
-     - A copy of a whole BF16 page loses a beat of a copy read (read port 1, ID 15), then gets an error response to a copy write (ID 3). A compress of the same page follows with the same two errors. Every copy write must have its response before the record. The specification states the stop rule for attention jobs only, so the case logs how many copy bursts follow the error but does not check them. Both raw planes of the destination frame count as unspecified after a failed command.
+     - A copy of a whole BF16 page loses a beat of a copy read (read port 1, ID 15), then gets an error response to a copy write (ID 3). A compress of the same page follows with the same two errors. Every copy write must have its response before the record. The case logs how many copy bursts follow the error, and ``test_command_errors.py`` (Command error cases) checks them against the stop rule that the specification now gives for commands. Both raw planes of the destination frame count as unspecified after a failed command.
    * - ``record_write_errors``
      - Three jobs complete together, and the write of the first, the second or the third record gets an error response. Exactly one record write must fail, CRING_TAIL must still pass it, and the host takes the record from the beat that was sent, which must match the model. Four more jobs must then complete.
    * - ``read_latency_extremes``
