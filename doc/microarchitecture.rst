@@ -252,7 +252,7 @@ Queue manager
 
 Each ring keeps a read pointer ahead of HEAD and a read-ahead FIFO of DESC_AHEAD = 3 entries, each a descriptor beat with its read-error bit. The FIFO output is the descriptor at HEAD, and a grant pops it. A 2-bit count holds the descriptors read or in flight and not yet dispatched or completed, the one at HEAD included. The ring requests a read while this count is below DESC_AHEAD and below the distance from HEAD to TAIL, and, with CTRL.ENABLE clear, only while it is also below the distance from HEAD to an abort's recorded tail. Every such limit is a distance from HEAD modulo the ring size, so it holds across the wrap and after a SIZE change on an empty ring. The read address is registered from BASE and the read pointer, so a ring skips the cycle after each issue. ``sk_queue_fetch`` owns one request register that the rings share round-robin, reads one beat per descriptor on ``desc_rd`` and returns the responses in order through a 12-entry ring-number FIFO, one entry for every read that four rings can have in flight. Response space needs no check, because a ring issues a read only with its FIFO entry counted.
 
-The FIFOs are flops, 4 x 3 x 513 = 6,156 bits. With their pointers and flags (8 per ring) and the read pointer, count and issue flag of each ring (19), the read-ahead holds 6,264 flops, 4,200 more than the single descriptor buffer per ring that it replaces (516 flops with its state). DESC_AHEAD was sized on the default build with all four rings backlogged and 180-cycle memory that reorders across IDs. The table gives the worst ring's distance from its weighted share, in percentage points, over the dispatches made while every ring still had descriptors announced, 224 or more per weight set for the 16-token runs and 60 for the 1,024-token run.
+The FIFOs are flops, 4 x 3 x 513 = 6,156 bits. With their pointers and flags (8 per ring) and the read pointer, count and issue flag of each ring (19), the read-ahead holds 6,264 flops, 4,200 more than the single descriptor buffer per ring that it replaces (516 flops with its state). DESC_AHEAD was sized on the default build with all four rings backlogged and 180-cycle memory that reorders across IDs. The table gives the worst ring's distance from its weighted share, in percentage points, over the dispatches made while every ring still had descriptors announced, 224 or more per weight set for the 16-token runs and 210 for the 1,024-token run.
 
 .. list-table::
    :header-rows: 1
@@ -283,7 +283,7 @@ The FIFOs are flops, 4 x 3 x 513 = 6,156 bits. With their pointers and flags (8 
      - 0.0 and 0.0
      - not run
 
-The 1,024-token figure was measured with ``python3 -m pytest -q dv/tests/test_read_ahead.py -k "default- and weight_shares"`` (the case ``weight_shares_long_jobs``), which takes its 60 dispatches per weight set in whole rounds of the weighted round-robin, so every ring took exactly its share. The same command measured the 16-token BF16 rows at DESC_AHEAD = 3 again (``weight_shares_single_page``, 210 dispatches per weight set) and also gave exactly the weighted shares, because its window is whole rounds as well. The 224-dispatch windows of the other rows, the DESC_AHEAD = 2 and 4 columns and the FP8 rows come from sizing runs that no test case in the repository reproduces.
+The 1,024-token figure is from the case ``weight_shares_long_jobs``, which counts 210 dispatches per weight set and runs in ``make regress`` (``SK_REGRESS_SEEDS=1 SK_REGRESS_BUILDS=default python3 -m pytest -q dv/tests/test_read_ahead.py -k "default-weight_shares_long"``), on 7e0e58e. Its window is whole rounds of the weighted round-robin, so every ring took exactly its share. ``weight_shares_single_page`` in ``make test`` measured the 16-token BF16 rows at DESC_AHEAD = 3 again over 210 dispatches per weight set and also gave exactly the weighted shares. The 224-dispatch windows of the other rows, the DESC_AHEAD = 2 and 4 columns and the FP8 rows come from sizing runs made while the read-ahead was designed, which no test case in the repository reproduces.
 
 With one descriptor per ring, as before, the same 16-token runs dispatch in plain round-robin. Two are enough in every run, but only just: with empty-range jobs the two contexts take a dispatch about every 99 cycles, and a refill takes about 180 cycles from the request to an offered head, so the second descriptor arrives with about 20 cycles to spare. A refill that waits behind a long Q read on the in-order control ID, or a higher read latency for the descriptor than for the Q reads, would lose the ring its turn. Three give one whole dispatch interval of margin, and four add flops without changing any figure.
 
