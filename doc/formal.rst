@@ -480,7 +480,55 @@ unit-test survivors to the top-level selection.
 Fault rows
 ----------
 
-Rows 127 to 130 are not drawn. Each puts back, as a one-line change, a design fault that a top-level case found and that was then fixed, so that the case that found it is shown to catch it. Their operator reads ``restore fault``, and they are deliberate test bugs like the drawn rows. Row 127 lets a cancelled control read reach AR (killed by the fetch unit case ``cancelled_query_reads`` in 147 s). Row 128 keeps finalize writing a job whose own write failed (killed by the finalize unit case ``finalize_write_error_stop`` in ``test_finalize[l64_d64]`` in 37 s, and by ``test_bus_errors[small-output_and_lse_write_errors]``, which found it, in 166 s). Row 129 ends a drain on a paused ring (killed by the queue manager unit case ``abort_with_drain_waiting_on_paused_ring`` in 39 s, and by ``test_cross_cases[small-abort_of_paused_ring_with_drain_waiting]``, which found it, in 144 s). Row 130 puts back the single prefetched descriptor per ring, with which weighted round-robin fell back to plain round-robin for single-page jobs (killed by the queue manager unit cases ``read_ahead_pause_and_enable``, ``read_ahead_abort``, ``read_ahead_read_error`` and ``read_ahead_drain_tail`` in 29 s). Each ran alone with ``python3 scripts/mutants.py run --only <id>``. Row 128 first removed the whole new term, which left a signal unused and did not build, so it now breaks the term's test for the head job instead.
+Rows 127 to 132, 140 to 142 and 147 to 150 are not drawn. Each puts back, as a one-line change, a design fault that a case found and that was then fixed, so that a case is shown to catch it. Their operator reads ``restore fault``, and they are deliberate test bugs like the drawn rows. Each ran alone with ``python3 scripts/mutants.py run --only <id>`` and was killed by the unit test in its row, in the time in its ``seconds`` column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Row
+     - Fault put back
+     - Case that checks the fix
+   * - 127
+     - A cancelled control read still reaches AR (fetch unit case ``cancelled_query_reads``).
+     - ``test_bus_errors.query_and_new_row_errors``
+   * - 128
+     - Finalize keeps writing a job whose own write failed (``head_error`` tied low; finalize unit case ``finalize_write_error_stop``).
+     - ``test_bus_errors.output_and_lse_write_errors``
+   * - 129
+     - A drain on a paused ring ends while PAUSE is set (queue manager unit case ``abort_with_drain_waiting_on_paused_ring``).
+     - ``test_cross_cases.abort_of_paused_ring_with_drain_waiting``
+   * - 130
+     - A lost record sets ERR_INFO to bus error in place of status 8 with its own status (record writer unit cases).
+     - ``test_record_errors.lost_records_on_ring_0``
+   * - 131
+     - A failed copy or compress command goes on issuing copy bursts (append unit test).
+     - ``test_command_errors.copy_read_errors``
+   * - 132
+     - Each ring reads one descriptor ahead, so weighted round-robin falls back to plain round-robin for single-page jobs (queue manager unit cases ``read_ahead_pause_and_enable``, ``read_ahead_abort``, ``read_ahead_read_error``, ``read_ahead_drain_tail``).
+     - ``test_read_ahead.weight_shares_single_page``
+   * - 140
+     - The write arbiter keeps the held output addresses of a killed job and offers them once AWREADY returns (finalize unit cases).
+     - ``test_abort_write_hold.hold_before_first_output_burst``
+   * - 141
+     - The output writer loads the AW address and length on every issue, also for a burst that is not handed to the arbiter (finalize unit cases).
+     - the finalize unit case for held addresses
+   * - 142
+     - Held output addresses are cancelled for a kill but not for the job's own write error (finalize unit case).
+     - the finalize unit case for a write error with addresses held
+   * - 147
+     - A release of the context stops its Q load (Q store unit test).
+     - ``test_dispatch_rules.query_reads_of_masked_rows``
+   * - 148
+     - A Q error of a killed load still reaches the job table (Q store unit test).
+     - the Q store unit test
+   * - 149
+     - A late Q error of an empty-range job changes the status of the job that has taken its table entry (record writer unit case ``late_query_error``).
+     - the record writer unit case
+   * - 150
+     - DRAINING clears one edge before PAUSE is set and DRAINED is raised (record writer unit case ``drain_end_edge``).
+     - ``test_read_ahead.drain_end_against_pause_write``, ``test_dispatch_rules.drain_end_edges``
+
 
 Mutant results
 --------------
