@@ -445,7 +445,7 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
 
 The engine reads one descriptor ahead per ring, so with short jobs a ring often has no dispatchable head when its turn comes back, and the order falls back to plain round-robin. The weights case therefore slows its jobs, with 64 tokens at LANES=512 (32 at LANES=64) and read data offered in half of the cycles, so that a ring's next descriptor arrives before its next turn.
 
-On 2026-12-21, with the RTL of 1c63c52 (three descriptors read ahead per ring) and the tests of 5e1e62e, ``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_ring_control.py dv/tests/test_queue_control.py dv/tests/test_cross_cases.py dv/tests/test_abort_cases.py -k small- -n 2`` passed all 46 items in 177 s of wall time, and the first three files with ``-k default-`` passed all 38 items in 203 s, on an 8-core machine shared with other runs. The ring control items took 109 s of item time on the smallest build and 177 s on the default build. In every abort of the first three files, a job with a write not yet issued or answered completed aborted, and a job whose last write response came 20 or more edges before the abort completed with its own status. One job fell inside the 16-edge window (the job behind the head job in ``abort_swept_across_job_end`` on the default build, 9 edges after its last response), and it completed with its own status because its record was already offered on AW. The window itself is swept by the abort cases and the dispatch rule cases. After the RTL of dcfad2f (ring table, register and output store changes) was taken in, the same small-build command passed all 46 items again, in 263 s of wall time with the build.
+On 2026-12-21, with the RTL of 1c63c52 (three descriptors read ahead per ring) and the tests of 5e1e62e, ``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_ring_control.py dv/tests/test_queue_control.py dv/tests/test_cross_cases.py dv/tests/test_abort_cases.py -k small- -n 2`` passed all 46 items in 177 s of wall time, and the first three files with ``-k default-`` passed all 38 items in 203 s, on an 8-core machine shared with other runs. The ring control items took 109 s of item time on the smallest build and 177 s on the default build. In every abort of the first three files, a job with a write not yet issued or answered completed aborted, and a job whose last write response came 20 or more edges before the abort completed with its own status. One job fell inside the 16-edge window (the job behind the head job in ``abort_swept_across_job_end`` on the default build, 9 edges after its last response), and it completed with its own status because its record was already offered on AW. The window itself is swept by the abort cases and the dispatch rule cases. After the RTL of dcfad2f (ring table, register and output store changes) was taken in, the same small-build command passed all 46 items again, in 263 s of wall time with the build, and the default-build command passed all 38 in 383 s with the build, with the same abort outcomes.
 
 The first default run on this RTL stopped ``control_with_record_waiting`` on the cycle watchdog while AWREADY was held low, with no record offered on AW. With the KV reads of the job behind the head job held during that stage, the case passes on both builds, and its check for another write waiting at AW did not fire.
 
