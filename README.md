@@ -225,6 +225,6 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
 - Release 1.1 has not been made. The fixes since release 1.0 passed their own cases, the files that exercise their units, `make test` and the mix seeds, but `make test-small`, `make sweep`, `make regress SEEDS=50`, the full mutant table, `make targets`, `make synth-units`, `make synth` and `make coverage` were not run on one commit that holds them.
 - `.ci/run` on two cores was measured on 5b683b6 at 53 minutes, within the aim of 60, and not on the final commit, whose added cases are estimated at 5 more minutes there.
-- Weighted round-robin takes one prefetched descriptor per ring. With jobs as short as 16 tokens the next descriptor of a ring has often not arrived when its turn comes back, so the turn passes and dispatch falls back to plain round-robin (weights 3, 1, 1, 1 gave the order 0123 0123). `weights_rewritten_while_busy` slows its jobs so that the weights show.
-- The interface specification gives the stop rule for failed attention jobs only. A failed copy or compress goes on with up to four copy bursts after the error. A record write that gets an error response sets ERR_INFO to bus error on queue 0 for a record whose own status was success, a value that no record holds, and the specification does not say what ERR_INFO, JOBS_DONE and the interrupts do then.
+- `weight_shares_long_jobs` (weighted shares with 1,024-token jobs over 210 dispatches per weight set) runs in `make regress` only, not in `make test`, because it simulates about 1.8 million cycles (1,199 s on the default build and 1,620 s on the smallest, on a loaded machine). A window shorter than about 160 dispatches cannot hold the 5-point share for weights 1, 2, 4 and 8, because the last round of the weight-8 ring is partial. It passed on both builds on 7e0e58e.
+- The specification gives no number of dispatches over which the weighted share is taken, and does not say whether a ring keeps its turn while the job table is full or how soon a drain of an empty ring ends. The cases take 210 dispatches, compare only the first eight dispatches of `round_robin_turns` with a fixed order, and accept an empty-ring drain that ends before a later PAUSE write. `pause_write_edge` requires a held job to be dispatched exactly at the edge of the write that clears PAUSE, which is stricter than the specification. The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the bus log shows the reads, and the rule that a descriptor completed without dispatch uses up a turn is checked for rejected and unreadable descriptors but not for aborted ones.
 - Several new top-level cases took more than 60 s of wall time each on the default build when they were written, on a machine loaded by eight other runs. They were not timed on an idle machine.
