@@ -126,8 +126,9 @@ async def check_error_registers(bench, job, status, problems):
     expected = int(status) | (job.queue << 8)
     if info != expected:
         problems.append(f"{job.label}: ERR_INFO 0x{info:x}, expected 0x{expected:x}")
-    if tag != job.tag:
-        problems.append(f"{job.label}: ERR_TAG {tag}, expected {job.tag}")
+    expected_tag = job.tag | (job.index << 16)
+    if tag != expected_tag:
+        problems.append(f"{job.label}: ERR_TAG 0x{tag:x}, expected 0x{expected_tag:x}")
     if not bench.host.irq_seen & IRQ_ERROR:
         problems.append(f"{job.label}: no ERROR interrupt after its {status.name} record")
     bench.log.info("%s: ERR_INFO 0x%x, ERR_TAG %d, interrupt bits seen 0x%x", job.label, info, tag, bench.host.irq_seen)

@@ -306,7 +306,7 @@ async def interrupts_and_errors(dut):
     bad = await bench.submit(2, bad_opcode(bench.host.take_tag()), label="bad opcode on ring 2")
     await bench.wait()
     info, tag = await env.apb.read(REG_ERR_INFO), await env.apb.read(REG_ERR_TAG)
-    if info != (Status.BAD_DESCRIPTOR | 2 << 8) or tag != bad.tag:
+    if info != (Status.BAD_DESCRIPTOR | 2 << 8) or tag != bad.tag | (bad.index << 16):
         problems.append(f"ERR_INFO 0x{info:x} and ERR_TAG {tag} after {bad.label} (tag {bad.tag})")
     broken = bench.host.new_sequence(2, config)
     bench.host.fill_random(broken, 40, rng)
@@ -316,14 +316,14 @@ async def interrupts_and_errors(dut):
     bench.expect_status(invalid, Status.INVALID_TRANSLATION)
     await bench.wait()
     info, tag = await env.apb.read(REG_ERR_INFO), await env.apb.read(REG_ERR_TAG)
-    if info != (Status.INVALID_TRANSLATION | 3 << 8) or tag != invalid.tag:
+    if info != (Status.INVALID_TRANSLATION | 3 << 8) or tag != invalid.tag | (invalid.index << 16):
         problems.append(f"ERR_INFO 0x{info:x} and ERR_TAG {tag} after {invalid.label} (tag {invalid.tag})")
     if not bench.host.irq_seen & IRQ_ERROR:
         problems.append("ERROR was never raised")
     await bench.submit(1, bench.attention(seq, 0, rng), label="a successful job after the failures")
     await bench.wait()
     info, tag = await env.apb.read(REG_ERR_INFO), await env.apb.read(REG_ERR_TAG)
-    if info != (Status.INVALID_TRANSLATION | 3 << 8) or tag != invalid.tag:
+    if info != (Status.INVALID_TRANSLATION | 3 << 8) or tag != invalid.tag | (invalid.index << 16):
         problems.append(f"ERR_INFO 0x{info:x} and ERR_TAG {tag} changed after a successful job")
 
     # Drain an empty ring

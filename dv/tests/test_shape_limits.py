@@ -475,8 +475,9 @@ async def fields_at_their_maxima(dut):
     info = await env.apb.read(REG_ERR_INFO)
     tag = await env.apb.read(REG_ERR_TAG)
     expected_info = int(Status.INVALID_TRANSLATION) | (3 << 8)
-    if info != expected_info or tag != FIELD_TAG:
-        problems.append(f"ERR_INFO 0x{info:x} and ERR_TAG 0x{tag:x} after {failing.record}, expected 0x{expected_info:x} and 0x{FIELD_TAG:x}")
+    expected_tag = FIELD_TAG | (failing.index << 16)
+    if info != expected_info or tag != expected_tag:
+        problems.append(f"ERR_INFO 0x{info:x} and ERR_TAG 0x{tag:x} after {failing.record}, expected 0x{expected_info:x} and 0x{expected_tag:x}")
     progress(f"ERR_INFO 0x{info:x}, ERR_TAG 0x{tag:x} by cycle {env.cycle}")
     final_check(bench, problems, "fields at their maxima")
     await env.finish()
