@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the cases 10 to 14. A reading of the interface specification against the design after release 1.0 added the cases 15 to 22, which are gaps in the specification that a host or a testbench could not decide, and each was settled by a sentence of the specification. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Every covering test runs in ``make test``, except the Murphi models (``make model``) and the synthesis timing (``make synth-units``), which run outside it. A covering test that fails is listed in ``dv/known_issues.txt`` and in the known issues of the README.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the cases 10 to 14. A reading of the interface specification against the design after release 1.0 added the cases 15 to 22, which are gaps in the specification that a host or a testbench could not decide, and each was settled by a sentence of the specification. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. Every covering test runs in ``make test``, except the Murphi models (``make model``), the synthesis timing (``make synth-units``) and ``test_read_ahead.weight_shares_long_jobs`` (``make regress``), which run outside it. A covering test that fails is listed in ``dv/known_issues.txt`` and in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
