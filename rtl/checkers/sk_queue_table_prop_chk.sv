@@ -172,6 +172,11 @@ module sk_queue_table_prop_chk
     end
   end
 
+  // Take only error events from the Q store, the last source, as the table filters them by context
+  assume_table_store_errors_only :
+  assume property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !event_valid[EVENT_SOURCES-1] || event_kind[EVENT_SOURCES-1] == EV_ERROR);
+
   // Dispatch into free entries, record only completed jobs, finish only started records
   assume_table_alloc_free :
   assume property (@(posedge clk) disable iff (!rst_n || !reset_seen)
