@@ -216,15 +216,15 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - Layout sign-off is incomplete. `make pnr` lays out `sk_regs` only, and its steps (`make layout`, `make synth` of the smallest build and `make gls`) ran one by one, not as one `make pnr`. The `sk_regs` finish report lists nine max-slew violations of at most 9.7 ps on one net, which `syn/layout_report.py` does not check. `sk_top` (3.5 million cells at the default build, 1.75 million at the smallest) and the other units (2 to 47 times the cells of `sk_regs`) were not laid out, because their detailed routing would take tens to hundreds of CPU hours on this flow (`doc/synthesis.rst`, What was not laid out). The clock target is therefore met only before placement.
 - Hold at BC misses before placement by 1.3 to 22.3 ps in `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` and in `sk_top` at both builds, on paths from a flop or an input straight into macro write data. Only a layout with hold repair can close them, and none of these designs was laid out.
 - `make synth` of the default `sk_top` ran on 727dd84 and was not repeated on f9fb424, because it needs about 15 GB for STA and could not share the machine with the other release checks. The 120 source files and 4 flow files that it read are byte-identical at f9fb424 (the fingerprints that `syn/run.sh` records were checked against f9fb424), so it synthesized the released RTL.
-- Gate-level simulation has run one decode job on the whole smallest netlist, and only with flops that start from a random bit rather than X. The netlist is that of the release 1.0 RTL, so the fixes since then have not run on gates.
+- Gate-level simulation has run one decode job on the whole smallest netlist, and only with flops that start from a random bit rather than X. The netlist is that of the release 1.0 RTL, so the fixes since then have not run on gates. The gate-level case `kv_error_and_abort` (a KV read error on one ring and an abort of the other) has run on RTL only (173 s on the smallest build), not on a netlist.
 - The requirements put coverage in CI, but it runs outside CI (`make coverage`), because the instrumented builds and the suite take over two hours on 8 cores. Its last run is of 0d292bf, before the fetch fixes of 34d2d34 and 727dd84 and the quantizer change of 13a77ea, and it was not repeated on f9fb424 or on the fixes after it, for the time. The cases added after it were checked for their own corners only.
 - Mutant row 80 is shown equivalent only with undefined bits read as zero, because its extra loop pass reads a bit of `present` that does not exist. Rows 90, 94, 119 and 123 are killed only by reset cases that read the flags themselves.
 - Formal limits: the walker's end-to-end version check is bounded at depth 18 and has no simulation twin. The job table's response bound assumes that its neighbours answer within 16, 8 and 4 cycles. The record-slot proof checks a copy of the checker's counting logic, so a change to that logic must be copied into `dv/formal/sk_record_aw_formal.sv`.
 - `make elab` keeps the hierarchy for the two shipped builds only, so a multiply driven net that exists only at a sweep point would not be found. The hierarchical read uses the behavioural RAM models, where synthesis reads the macros as black boxes.
 - The random mix brackets the record's cycles field from the bus, because dispatch and the hand-over to the write master cannot be seen at the ports, and it allows 2 cycles at each end. Commands, rejected descriptors and jobs aborted before dispatch have only the upper bound. A replay of an aborted job on an FP8 sequence is compared with the model at its replay only, because a repeated append may quantize its rows with another slot's scales.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- Release 1.1 has not been made. The fixes since release 1.0 passed their own cases, the files that exercise their units, `make test` and the mix seeds, but `make test-small`, `make sweep`, `make regress SEEDS=50`, the full mutant table, `make targets`, `make synth-units`, `make synth` and `make coverage` were not run on one commit that holds them.
-- `.ci/run` on two cores was measured on 5b683b6 at 53 minutes, within the aim of 60, and not on the final commit, whose added cases are estimated at 5 more minutes there.
+- Release 1.1 has not been made. The work since release 1.0 passed its own cases, the files that exercise its units and `make test` (see Continuous integration), but `make test-small`, `make sweep`, `make regress SEEDS=50` on both builds and `PROFILE=hostile SEEDS=20`, the full mutant table, `make targets`, `make synth-units`, `make synth` of the smallest build and `make coverage` were not run on one commit that holds it.
+- `.ci/run` on two cores was last measured on 5b683b6 at 53 minutes, within the aim of 60. The files added since then include `test_read_ahead.py`, `test_command_errors.py`, `test_abort_cases.py`, `test_abort_write_hold.py`, `test_record_errors.py` and `test_dispatch_rules.py`, whose items alone take about 1,100 s by `dv/durations.txt`, so the two-core run is expected to exceed 60 minutes, though not the 120 minutes that CI allows. It was not measured on the final commit.
 - `weight_shares_long_jobs` (weighted shares with 1,024-token jobs over 210 dispatches per weight set) runs in `make regress` only, not in `make test`, because it simulates about 1.8 million cycles (1,199 s on the default build and 1,620 s on the smallest, on a loaded machine). A window shorter than about 160 dispatches cannot hold the 5-point share for weights 1, 2, 4 and 8, because the last round of the weight-8 ring is partial. It passed on both builds on 7e0e58e.
 - The specification gives no number of dispatches over which the weighted share is taken, and does not say whether a ring keeps its turn while the job table is full or how soon a drain of an empty ring ends. The cases take 210 dispatches, compare only the first eight dispatches of `round_robin_turns` with a fixed order, and accept an empty-ring drain that ends before a later PAUSE write. `pause_write_edge` requires a held job to be dispatched exactly at the edge of the write that clears PAUSE, which is stricter than the specification. The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the bus log shows the reads, and the rule that a descriptor completed without dispatch uses up a turn is checked for rejected and unreadable descriptors but not for aborted ones.
-- Several new top-level cases took more than 60 s of wall time each on the default build when they were written, on a machine loaded by eight other runs. They were not timed on an idle machine.
+- `dv/durations.txt` was regenerated from the `make test` of a local `.ci/run` on a machine shared with a synthesis run, not on an idle machine. No top-level item took more than 122 s there.
