@@ -283,7 +283,7 @@ The FIFOs are flops, 4 x 3 x 513 = 6,156 bits. With their pointers and flags (8 
      - 0.0 and 0.0
      - not run
 
-The 1,024-token figure is from the case ``weight_shares_long_jobs``, which counts 210 dispatches per weight set and runs in ``make regress`` (``SK_REGRESS_SEEDS=1 SK_REGRESS_BUILDS=default python3 -m pytest -q dv/tests/test_read_ahead.py -k "default-weight_shares_long"``), on 7e0e58e. Its window is whole rounds of the weighted round-robin, so every ring took exactly its share. ``weight_shares_single_page`` in ``make test`` measured the 16-token BF16 rows at DESC_AHEAD = 3 again over 210 dispatches per weight set and also gave exactly the weighted shares. The 224-dispatch windows of the other rows, the DESC_AHEAD = 2 and 4 columns and the FP8 rows come from sizing runs made while the read-ahead was designed, which no test case in the repository reproduces.
+The 1,024-token figure is from the case ``weight_shares_long_jobs``, which counts 210 dispatches per weight set and runs in ``make regress`` (``SK_REGRESS_SEEDS=1 SK_REGRESS_BUILDS=default python3 -m pytest -q dv/tests/test_read_ahead.py -k "default-weight_shares_long"``), on 93f85d3. Its window is whole rounds of the weighted round-robin, so every ring took exactly its share. ``weight_shares_single_page`` in ``make test`` measured the 16-token BF16 rows at DESC_AHEAD = 3 again over 210 dispatches per weight set and also gave exactly the weighted shares. The 224-dispatch windows of the other rows, the DESC_AHEAD = 2 and 4 columns and the FP8 rows come from sizing runs made while the read-ahead was designed, which no test case in the repository reproduces.
 
 With one descriptor per ring, as before, the same 16-token runs dispatch in plain round-robin. Two are enough in every run, but only just: with empty-range jobs the two contexts take a dispatch about every 99 cycles, and a refill takes about 180 cycles from the request to an offered head, so the second descriptor arrives with about 20 cycles to spare. A refill that waits behind a long Q read on the in-order control ID, or a higher read latency for the descriptor than for the Q reads, would lose the ring its turn. Three give one whole dispatch interval of margin, and four add flops without changing any figure.
 

@@ -183,7 +183,7 @@ It meets setup at WC with 950.4 ps of slack. The worst path runs from the P dela
 
 Three runs of the default build have been made. The first, on the RTL of 93fceef, missed setup by 5,219.6 ps through the one gate that formed the value-array multipliers' valid, which 1e770cf replaced with a register per row and dimension. The second, on e70505e, missed setup by 330.1 ps (TNS -144,714 ps). Every failing path ran from ``copy_ctx`` of the append engine through the valid and scale of the FP8 quantizer, which one gate in ``sk_append_copy_fill`` drove into all 32 lane cells (192 pins, 2,927 ps of slew). The lanes are kept modules in the top-level netlist, and ABC places no buffer on a net that leaves a module, so the unit run of ``sk_append_copy``, which is flat, had not shown the path. 13a77ea registers the quantizer inputs once per lane and adds a cycle to the quantizer. ``SYNTH_HIERARCHICAL=1 syn/run.sh sk_append_copy`` on 727dd84 then met setup with 1,086.7 ps, and the third run, on 727dd84, met it for the whole top.
 
-Two later runs of the default build took the RTL changes made after release 1.0. On 1c63c52 (descriptor read-ahead, command stop rule and lost-record reporting) the design had 3,584,629 cells and met setup with 907.6 ps. On fc0042f, which adds the output cancel of the write arbiter and the register-bank and Q-load fixes, ``make synth`` took 3,551 s in all on 2026-12-22, on a machine that also ran simulations. The design has 3,581,303 cells, 562,923.0 um2 and 269,360 flops, with the same 178 macros, and meets setup at WC with 931.9 ps of slack. The worst path runs from the request step of the compressed decoder into the count of its word FIFO, 37 cells deep. Hold misses at BC by 1.3 ps on a path into the write data of a macro, as before. The RTL of fc0042f is the final RTL of this work except for a bound checker, which synthesis does not read.
+Two later runs of the default build took the RTL changes made after release 1.0. On a127af9 (descriptor read-ahead, command stop rule and lost-record reporting) the design had 3,584,629 cells and met setup with 907.6 ps. On b6b0fa5, which adds the output cancel of the write arbiter and the register-bank and Q-load fixes, ``make synth`` took 3,551 s in all on 2026-12-22, on a machine that also ran simulations. The design has 3,581,303 cells, 562,923.0 um2 and 269,360 flops, with the same 178 macros, and meets setup at WC with 931.9 ps of slack. The worst path runs from the request step of the compressed decoder into the count of its word FIFO, 37 cells deep. Hold misses at BC by 1.3 ps on a path into the write data of a macro, as before. The RTL of b6b0fa5 is the final RTL of this work except for a bound checker, which synthesis does not read.
 
 The smallest build (``SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'``) is a quicker check, and its netlist is the one that ``make gls`` simulates. On f9fb424 it took 2,624 s in the flow's synthesis step and 3,042 s in all, with Yosys at 1.6 GB and OpenSTA at 7.75 GB at their peaks. It has 1,754,667 cells and 130 macros, meets setup at WC with 902.2 ps of slack, and misses hold at BC by 1.3 ps on a path into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
 

@@ -443,7 +443,7 @@ An aborted job must issue no transfer more than 16 cycles after the abort and no
    * - ``weights_rewritten_while_busy``
      - Every ring holds 32 single-page jobs (D=64, G=8) at the default memory timing, with weights 3, 1, 1 and 1, which are rewritten to 1, 0, 2 and 4 once 24 jobs have read their Q. The dispatch order is taken from the Q reads. Over two rounds before the rewrite (after six warm-up dispatches), and two rounds that start 12 dispatches after it, each ring's count must lie between one round less and one round more than its weight allows, and no ring may take more dispatches in a row than its weight. Every ring is then aborted, and a job that had not read its Q must complete aborted without an output write.
 
-On 2026-12-21, with the RTL of 1c63c52 (three descriptors read ahead per ring) and the tests of 5e1e62e, ``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_ring_control.py dv/tests/test_queue_control.py dv/tests/test_cross_cases.py dv/tests/test_abort_cases.py -k small- -n 2`` passed all 46 items in 177 s of wall time, and the first three files with ``-k default-`` passed all 38 items in 203 s, on an 8-core machine shared with other runs. The ring control items took 109 s of item time on the smallest build and 177 s on the default build. In every abort of the first three files, a job with a write not yet issued or answered completed aborted, and a job whose last write response came 20 or more edges before the abort completed with its own status. One job fell inside the 16-edge window (the job behind the head job in ``abort_swept_across_job_end`` on the default build, 9 edges after its last response), and it completed with its own status because its record was already offered on AW. The window itself is swept by the abort cases and the dispatch rule cases. After the RTL of dcfad2f (ring table, register and output store changes) was taken in, the same small-build command passed all 46 items again, in 263 s of wall time with the build, and the default-build command passed all 38 in 383 s with the build, with the same abort outcomes.
+On 2026-12-21, with the RTL of a127af9 (three descriptors read ahead per ring) and the tests of c2554e5, ``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_ring_control.py dv/tests/test_queue_control.py dv/tests/test_cross_cases.py dv/tests/test_abort_cases.py -k small- -n 2`` passed all 46 items in 177 s of wall time, and the first three files with ``-k default-`` passed all 38 items in 203 s, on an 8-core machine shared with other runs. The ring control items took 109 s of item time on the smallest build and 177 s on the default build. In every abort of the first three files, a job with a write not yet issued or answered completed aborted, and a job whose last write response came 20 or more edges before the abort completed with its own status. One job fell inside the 16-edge window (the job behind the head job in ``abort_swept_across_job_end`` on the default build, 9 edges after its last response), and it completed with its own status because its record was already offered on AW. The window itself is swept by the abort cases and the dispatch rule cases. After the RTL of 1a5d744 (ring table, register and output store changes) was taken in, the same small-build command passed all 46 items again, in 263 s of wall time with the build, and the default-build command passed all 38 in 383 s with the build, with the same abort outcomes.
 
 The first default run on this RTL stopped ``control_with_record_waiting`` on the cycle watchdog while AWREADY was held low, with no record offered on AW. With the KV reads of the job behind the head job held during that stage, the case passes on both builds, and its check for another write waiting at AW did not fire.
 
@@ -488,7 +488,7 @@ The read-ahead limit of three descriptors is checked only on paused rings and be
 
 The long-job share case simulates about two million cycles on the default build, so it is collected only when ``SK_REGRESS_SEEDS`` is set, as ``test_read_ahead_regress[BUILD-weight_shares_long_jobs]`` with a wall-clock limit of four hours. On the smallest build both share cases run at D=64, the largest head dimension that build allows.
 
-``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k small- -n 1`` passed 10 of the 11 items that ``make test`` collects on the smallest build, on 7e0e58e on 2026-12-21, and ``-k default-`` with ``-n 2`` passed the same 10 on the default build. ``drain_end_against_pause_write`` failed on both builds there. In the second STATUS poll, a read that returned at the edge at which irq rose showed 0x8, so DRAINING had cleared one edge before PAUSE was set and DRAINED was raised. The register bank now shows DRAINING until the edge that sets PAUSE (mutant row 150), and the case passed on the smallest build on 9418fa8 and in the runs of ``make test`` that the README lists. The writes of the PAUSE sweep ended 1 edge before to 12 edges after the drain end, and each one left PAUSE as required. The run times below are from ``pytest --durations``, on an 8-core machine shared with other simulations and a synthesis run (load average 4 to 9).
+``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k small- -n 1`` passed 10 of the 11 items that ``make test`` collects on the smallest build, on 93f85d3 on 2026-12-21, and ``-k default-`` with ``-n 2`` passed the same 10 on the default build. ``drain_end_against_pause_write`` failed on both builds there. In the second STATUS poll, a read that returned at the edge at which irq rose showed 0x8, so DRAINING had cleared one edge before PAUSE was set and DRAINED was raised. The register bank now shows DRAINING until the edge that sets PAUSE (mutant row 150), and the case passed on the smallest build on daa769d and in the runs of ``make test`` that the README lists. The writes of the PAUSE sweep ended 1 edge before to 12 edges after the drain end, and each one left PAUSE as required. The run times below are from ``pytest --durations``, on an 8-core machine shared with other simulations and a synthesis run (load average 4 to 9).
 
 .. list-table::
    :header-rows: 1
@@ -584,7 +584,7 @@ Every share measured equals the weight over the sum of the weights, and the disp
      - 14, 28, 56, 112
      - 6.7%, 13.3%, 26.7%, 53.3%
 
-The 16-token shares come from the ``make test`` runs above. The 1,024-token shares on the default build come from ``SK_REGRESS_SEEDS=1 SK_REGRESS_BUILDS=default SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k default-weight_shares_long -n 1`` on 7e0e58e, which simulated 1.8 million cycles before the abort. On the smallest build they come from ``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 SK_SIM_TIMEOUT=5400 python3 -m pytest -q dv/tests/test_read_ahead.py -k small-weight_shares_long -n 1``, which simulated 7.1 million cycles. That run took the case from ``make test`` before it moved to ``make regress``, with the same stimulus and window.
+The 16-token shares come from the ``make test`` runs above. The 1,024-token shares on the default build come from ``SK_REGRESS_SEEDS=1 SK_REGRESS_BUILDS=default SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 python3 -m pytest -q dv/tests/test_read_ahead.py -k default-weight_shares_long -n 1`` on 93f85d3, which simulated 1.8 million cycles before the abort. On the smallest build they come from ``SK_BUILD_DIR=build/sim SK_BUILD_JOBS=2 SK_SIM_TIMEOUT=5400 python3 -m pytest -q dv/tests/test_read_ahead.py -k small-weight_shares_long -n 1``, which simulated 7.1 million cycles. That run took the case from ``make test`` before it moved to ``make regress``, with the same stimulus and window.
 
 ``weights_rewritten_while_busy`` passed on both builds (12 s default, 9 s smallest) and ``weighted_rings`` of ``test_queues.py`` passed on both (169 s default, 14 s smallest). The weights case dispatched 012300 before the rewrite and 3333012233330122 after it on the smallest build.
 
@@ -655,7 +655,7 @@ A register read that ends at edge R returns the state of one of its two access-p
 
 The specification does not say how soon a drain of an empty ring ends. ``pause_and_drain_edges`` therefore accepts an empty ring whose drain ended before the PAUSE write that followed the DRAIN write.
 
-``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_dispatch_rules.py -k default- -n 2`` and the same command with ``-k small-`` passed all fourteen items (the seven cases on both shipped builds) on the RTL of main 0766da9 on 2026-12-22. On the RTL of 1c63c52, before the fix in the register bank, DRAINING (RING_STATUS and RING_CTRL bit 1) changed one read earlier than PAUSE and DRAINED on both builds, so ``drain_end_edges`` failed there. The machine had 8 cores and was shared with other simulations and a synthesis, so the times below, taken from the cocotb report without the build, vary with the load.
+``SK_BUILD_DIR=build/sim python3 -m pytest -q dv/tests/test_dispatch_rules.py -k default- -n 2`` and the same command with ``-k small-`` passed all fourteen items (the seven cases on both shipped builds) on the RTL of main 8943a5a on 2026-12-22. On the RTL of a127af9, before the fix in the register bank, DRAINING (RING_STATUS and RING_CTRL bit 1) changed one read earlier than PAUSE and DRAINED on both builds, so ``drain_end_edges`` failed there. The machine had 8 cores and was shared with other simulations and a synthesis, so the times below, taken from the cocotb report without the build, vary with the load.
 
 .. list-table::
    :header-rows: 1
@@ -826,7 +826,7 @@ The copy moves both planes of a frame (512 lines each). The compress slot has D=
 
 The interface specification gives the same stop rule for an aborted attention job, and ``dv/tests/test_abort_write_hold.py`` checks it while the job's writes wait for AWREADY. The job on ring 0 has 64 rows (8 query tokens, G=8) over 48 tokens with D=256 (64 on the smallest build), and a 160-token decode of another sequence runs on ring 1 in the other context. A clean run of the same job gives the order of its write bursts, which is the LSE burst and then the output bursts on both builds. The write port model then holds AWREADY low as soon as the job has had a set number of addresses accepted, so that the hold starts on the LSE burst (``hold_on_lse_burst``), before the first output burst (``hold_before_first_output_burst``) or between two output bursts (``hold_between_output_bursts``). The ring is aborted 40 cycles after the job's next address is offered, and AWREADY is released 300 cycles after the abort. The job must complete aborted, and its offered address must stay offered through the hold. It may offer no other write address more than 16 cycles after the abort, as in the ring control cases, and none after its record. Every burst it issued must have all its data beats and its response before the record. In ``hold_across_kv_read_error`` AWREADY is held from the job's start, the first beat of its K plane fails with SLVERR, and the ring is aborted 100 cycles after that beat. That job failed before the abort, so it must keep bus error and offer no write address later than 64 cycles after the error. In every case the decode on ring 1 must match the model bit for bit, and a job announced on ring 0 after the abort must succeed.
 
-Both files were run on the RTL of 1c63c52 on 2026-12-21 with ``SK_BUILD_JOBS=2 python3 -m pytest -q <file> -k "small-" -n 2``, and with ``-k "default-"`` for the default build, on an 8-core machine shared with other runs (load average 10 to 12). The times are the simulator's real time from the cocotb summary.
+Both files were run on the RTL of a127af9 on 2026-12-21 with ``SK_BUILD_JOBS=2 python3 -m pytest -q <file> -k "small-" -n 2``, and with ``-k "default-"`` for the default build, on an 8-core machine shared with other runs (load average 10 to 12). The times are the simulator's real time from the cocotb summary.
 
 .. list-table::
    :header-rows: 1
@@ -873,7 +873,7 @@ Both files were run on the RTL of 1c63c52 on 2026-12-21 with ``SK_BUILD_JOBS=2 p
 
 In the 37 command error trials of each build, the default build offered no copy address after the error handshake, and the smallest build offered one, 3 cycles after it. The record was offered 11 to 448 cycles after the error on the smallest build and 11 to 723 cycles on the default build. In the write-hold cases the engine sent the data beats of the held burst ahead of its address, 44 cycles before the abort, which AXI allows. On the default build the two failing cases held a 24-beat output burst that ends at a 4 KiB boundary. Once it was accepted, the engine offered the 40-beat burst that continues the same output past the boundary, 301 cycles after the abort, although its address had not been offered when the abort arrived. On the smallest build the held burst was the job's last write in both cases. The aborted job's record came 600 to 2,000 cycles after the abort, and its cycles field was within 4% of the clean run's, so the abort did not shorten the rest of the job's work.
 
-The same runs were repeated on the RTL of 0766da9, which changes the queue, register and Q store units. All twelve smallest-build items passed, and the four write-hold cases on the default build gave the same results. The two failing default-build cases are listed in ``dv/known_issues.txt`` until the output writer stops the remainder of a split burst. With the hold moved one burst later, onto the 40-beat second part of a split output burst, the default build offered nothing of the job after the abort.
+The same runs were repeated on the RTL of 8943a5a, which changes the queue, register and Q store units. All twelve smallest-build items passed, and the four write-hold cases on the default build gave the same results. The two failing default-build cases are listed in ``dv/known_issues.txt`` until the output writer stops the remainder of a split burst. With the hold moved one burst later, onto the 40-beat second part of a split output burst, the default build offered nothing of the job after the abort.
 
 Codec and arithmetic limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

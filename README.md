@@ -157,9 +157,9 @@ In every accuracy case the engine's worst rows are those of the FP64 result roun
 | `sk_append_copy` | f9fb424 | 302,279 | 32 fakeram7 128x64, 8 fakeregfile 128x64, 8 fakeregfile 64x64 | 545.1 ps | -22.3 ps |
 | `sk_top`, smallest build (`make synth SYNTH_TOP_PARAMS=...`) | f9fb424 | 1,754,667 | 130 | 902.2 ps | -1.3 ps |
 | `sk_top`, default build (`make synth`) | 727dd84, same sources as f9fb424 | 3,527,388 | 178 | 950.4 ps | -1.3 ps |
-| `sk_top`, default build (`make synth`), RTL since release 1.0 | fc0042f | 3,581,303 | 178 | 931.9 ps | -1.3 ps |
+| `sk_top`, default build (`make synth`), RTL since release 1.0 | b6b0fa5 | 3,581,303 | 178 | 931.9 ps | -1.3 ps |
 
-`make synth-units` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC with two jobs, on a machine shared with the other release checks. `make synth` of the smallest build ran on f9fb424 on the same day (3,042 s, OpenSTA at 7.75 GB). The default `sk_top` of release 1.0 was synthesized on 727dd84 (2026-12-21, 5,654 s, OpenSTA at about 15 GB). `make synth` of the default build ran again on fc0042f (2026-12-22, 3,551 s, beside simulations), whose RTL holds the descriptor read-ahead, the command stop rule, the lost-record reporting and the output cancel, and which differs from the final RTL only in a bound checker that synthesis does not read. It meets setup with 931.9 ps on a path of the compressed decoder's word FIFO, 37 cells deep, and misses hold by 1.3 ps on a path into macro write data, as before. An earlier run on 1c63c52, before the output cancel and the register and Q-load fixes, gave 3,584,629 cells and 907.6 ps. The fingerprints that `syn/run.sh` records of the 120 source files and 4 flow files it read match the files of f9fb424, so it is the synthesis of the released RTL. Every design meets setup at WC. The hold misses at BC are on paths from a flop or an input straight into macro write data, the class that layout's hold repair handles. None of these designs has been laid out (see Known issues). The per-row valid copies of the arrays (`k_valid`, `k_row_valid`, `q_load_row`, `read_done` and the product valid) are each a register of their own, and the default `sk_top` netlist keeps every copy.
+`make synth-units` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC with two jobs, on a machine shared with the other release checks. `make synth` of the smallest build ran on f9fb424 on the same day (3,042 s, OpenSTA at 7.75 GB). The default `sk_top` of release 1.0 was synthesized on 727dd84 (2026-12-21, 5,654 s, OpenSTA at about 15 GB). `make synth` of the default build ran again on b6b0fa5 (2026-12-22, 3,551 s, beside simulations), whose RTL holds the descriptor read-ahead, the command stop rule, the lost-record reporting and the output cancel, and which differs from the final RTL only in a bound checker that synthesis does not read. It meets setup with 931.9 ps on a path of the compressed decoder's word FIFO, 37 cells deep, and misses hold by 1.3 ps on a path into macro write data, as before. An earlier run on a127af9, before the output cancel and the register and Q-load fixes, gave 3,584,629 cells and 907.6 ps. The fingerprints that `syn/run.sh` records of the 120 source files and 4 flow files it read match the files of f9fb424, so it is the synthesis of the released RTL. Every design meets setup at WC. The hold misses at BC are on paths from a flop or an input straight into macro write data, the class that layout's hold repair handles. None of these designs has been laid out (see Known issues). The per-row valid copies of the arrays (`k_valid`, `k_row_valid`, `q_load_row`, `read_done` and the product valid) are each a register of their own, and the default `sk_top` netlist keeps every copy.
 
 ### Layout
 
@@ -216,7 +216,7 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the FP64 result rounded to BF16. The measurement runs as one case per head dimension, and each is an entry of `dv/known_issues.txt` with its figures: the worst row at 2^-8.10 with 21.8% of rows above the target at D=64 (outlier-channel data), 2^-8.18 with 16.0% at D=128 and 2^-8.18 with 13.5% at D=256 (`test_targets[default-accuracy_d64]`, `accuracy_d128`, `accuracy_d256`).
 - Layout sign-off is incomplete. `make pnr` lays out `sk_regs` only, and its steps (`make layout`, `make synth` of the smallest build and `make gls`) ran one by one, not as one `make pnr`. The `sk_regs` finish report lists nine max-slew violations of at most 9.7 ps on one net, which `syn/layout_report.py` does not check. `sk_top` (3.5 million cells at the default build, 1.75 million at the smallest) and the other units (2 to 47 times the cells of `sk_regs`) were not laid out, because their detailed routing would take tens to hundreds of CPU hours on this flow (`doc/synthesis.rst`, What was not laid out). The clock target is therefore met only before placement.
 - Hold at BC misses before placement by 1.3 to 22.3 ps in `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` and in `sk_top` at both builds, on paths from a flop or an input straight into macro write data. Only a layout with hold repair can close them, and none of these designs was laid out.
-- `make synth` of the smallest build has not run on the RTL since release 1.0 (its last run is of f9fb424), so the netlist that `make gls` simulates is of the release 1.0 RTL. The default build ran on fc0042f (Timing).
+- `make synth` of the smallest build has not run on the RTL since release 1.0 (its last run is of f9fb424), so the netlist that `make gls` simulates is of the release 1.0 RTL. The default build ran on b6b0fa5 (Timing).
 - Gate-level simulation has run one decode job on the whole smallest netlist, and only with flops that start from a random bit rather than X. The netlist is that of the release 1.0 RTL, so the fixes since then have not run on gates. The gate-level case `kv_error_and_abort` (a KV read error on one ring and an abort of the other) has run on RTL only (173 s on the smallest build), not on a netlist.
 - The requirements put coverage in CI, but it runs outside CI (`make coverage`), because the instrumented builds and the suite take over two hours on 8 cores. Its last run is of 0d292bf, before the fetch fixes of 34d2d34 and 727dd84 and the quantizer change of 13a77ea, and it was not repeated on f9fb424 or on the fixes after it, for the time. The cases added after it were checked for their own corners only.
 - Mutant row 80 is shown equivalent only with undefined bits read as zero, because its extra loop pass reads a bit of `present` that does not exist. Rows 90, 94, 119 and 123 are killed only by reset cases that read the flags themselves.
@@ -226,6 +226,6 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
 - Release 1.1 has not been made. The work since release 1.0 passed its own cases, the files that exercise its units and `make test` (see Continuous integration), but `make test-small`, `make sweep`, `make regress SEEDS=50` on both builds and `PROFILE=hostile SEEDS=20`, the full mutant table, `make targets`, `make synth-units`, `make synth` of the smallest build and `make coverage` were not run on one commit that holds it.
 - `.ci/run` on two cores was last measured on 5b683b6 at 53 minutes, within the aim of 60. The files added since then include `test_read_ahead.py`, `test_command_errors.py`, `test_abort_cases.py`, `test_abort_write_hold.py`, `test_record_errors.py` and `test_dispatch_rules.py`, whose items alone take about 1,100 s by `dv/durations.txt`, so the two-core run is expected to exceed 60 minutes, though not the 120 minutes that CI allows. It was not measured on the final commit.
-- `weight_shares_long_jobs` (weighted shares with 1,024-token jobs over 210 dispatches per weight set) runs in `make regress` only, not in `make test`, because it simulates about 1.8 million cycles (1,199 s on the default build and 1,620 s on the smallest, on a loaded machine). A window shorter than about 160 dispatches cannot hold the 5-point share for weights 1, 2, 4 and 8, because the last round of the weight-8 ring is partial. It passed on both builds on 7e0e58e.
+- `weight_shares_long_jobs` (weighted shares with 1,024-token jobs over 210 dispatches per weight set) runs in `make regress` only, not in `make test`, because it simulates about 1.8 million cycles (1,199 s on the default build and 1,620 s on the smallest, on a loaded machine). A window shorter than about 160 dispatches cannot hold the 5-point share for weights 1, 2, 4 and 8, because the last round of the weight-8 ring is partial. It passed on both builds on 93f85d3.
 - The specification gives no number of dispatches over which the weighted share is taken, and does not say whether a ring keeps its turn while the job table is full or how soon a drain of an empty ring ends. The cases take 210 dispatches, compare only the first eight dispatches of `round_robin_turns` with a fixed order, and accept an empty-ring drain that ends before a later PAUSE write. `pause_write_edge` requires a held job to be dispatched exactly at the edge of the write that clears PAUSE, which is stricter than the specification. The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the bus log shows the reads, and the rule that a descriptor completed without dispatch uses up a turn is checked for rejected and unreadable descriptors but not for aborted ones.
 - `dv/durations.txt` was regenerated from the `make test` of a local `.ci/run` on a machine shared with a synthesis run, not on an idle machine. No top-level item took more than 122 s there.
