@@ -111,7 +111,9 @@ On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutan
 
 Two runs of `.ci/run` on two cores (`taskset -c 6,7`, so that it sees two cores, in a fresh clone with an empty HOME, 2026-12-21) were made while other runs used the remaining six cores. On b685466, before the top-level cases of `test_config_race.py`, `test_ring_control.py`, `test_fence_load.py`, `test_bus_errors.py` and `test_codec_limits.py`, it passed in 2,643 s (44 minutes): `make lint` 55 s, `make elab` 166 s, `make formal` 102 s, `make mutants` 484 s (14 rows and the 6 proofs), `make test` 279 passed and 1 expected failure. On 5b683b6, with those five files, it took 3,180 s (53 minutes): `make lint` 63 s, `make elab` 180 s, `make formal` 115 s, `make mutants` 482 s, and `make test` 345 passed, 1 expected failure and 1 failure, `test_bus_errors[default-query_and_new_row_errors]`, the read fault that dbd442c fixed afterwards. The files added after 5b683b6 (`test_shape_limits.py`, `test_cross_cases.py`, the hostile mix seeds and `test_gate_level.py`) add about 630 s of single-core time by the times of their own runs, about 5 minutes on two cores, which was not measured.
 
-The last local run of `.ci/run`, on c18356b (2026-12-21, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,032 s (17 minutes): `make lint` in 221 s, `make elab` in 463 s, `make formal` (20 of 20 proofs) in 62 s and `make mutants` (27 rows killed, all 6 equivalence proofs passing) in 279 s on three cores, and `make test` (373 passed, 1 expected failure, 852 s of pytest after the builds) on five. The commits after c18356b change only documents. The run before it, on 3db7288 with six cores and a machine shared with a gate-level simulation, passed in 1,920 s.
+The last local run of `.ci/run`, on 88c75f1 (2026-12-22, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,063 s (18 minutes): `make lint` in 192 s, `make elab` in 336 s, `make formal` (20 of 20 proofs) in 49 s and `make mutants` (33 rows killed, all 6 equivalence proofs passing) in 245 s on three cores, and `make test` (431 passed, 3 expected failures, 935 s of pytest after the builds) on five. The commits after 88c75f1 change only documents. The run before it, on the same RTL with the job-table proof not yet given the assumption that the Q store sends only error events, failed `make formal` on that proof and passed everything else.
+
+An earlier local run of `.ci/run`, on c18356b (2026-12-21, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,032 s (17 minutes): `make lint` in 221 s, `make elab` in 463 s, `make formal` (20 of 20 proofs) in 62 s and `make mutants` (27 rows killed, all 6 equivalence proofs passing) in 279 s on three cores, and `make test` (373 passed, 1 expected failure, 852 s of pytest after the builds) on five. The commits after c18356b change only documents. The run before it, on 3db7288 with six cores and a machine shared with a gate-level simulation, passed in 1,920 s.
 
 The local run of `.ci/run` on a4399e1 (2026-12-21, a fresh clone with an empty HOME, 8 cores with no other work) passed in 1,244 s: `make lint` in 226 s, `make elab` in 555 s, `make formal` (20 of 20 proofs) in 75 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) in 383 s on three cores, and `make test` (279 passed, 1 expected failure, 648 s of pytest after the builds) on five. The run before it, on e7d2b89 with the machine shared at first with the release checks, passed in 1,893 s. That run predates every case added since release 1.0.
 
