@@ -43,7 +43,7 @@ The commits after release 1.0 add top-level cases that drive operations into eac
 
 Four behaviours that a user would call wrong or undefined were then fixed in RTL and stated in `doc/interface.rst`, each with top-level cases that failed on the earlier design and a mutant row that puts the fault back (`doc/formal.rst`, Fault rows):
 
-- Weighted round-robin now holds its weights with short jobs. Each ring reads up to DESC_AHEAD = 3 descriptors ahead of dispatch, HEAD included (about 6,300 flops, 4,200 more than the single prefetched descriptor before). With all four rings backlogged by single-page decode jobs and 180-cycle memory, weights 3, 1, 1, 1 and 1, 2, 4, 8 give each ring exactly its weighted share over 210 dispatches, where one descriptor per ring gave plain round-robin (`test_read_ahead.py`, 12 cases, and `weight_shares_long_jobs` with 1,024-token jobs in `make regress`; mutant row 132).
+- Weighted round-robin now holds its weights with short jobs. Each ring reads up to DESC_AHEAD = 3 descriptors ahead of dispatch, HEAD included (about 6,300 flops, 4,200 more than the single prefetched descriptor before). With all four rings backlogged by single-page decode jobs and 180-cycle memory, weights 3, 1, 1, 1 and 1, 2, 4, 8 give each ring exactly its weighted share over 210 dispatches, where one descriptor per ring gave plain round-robin (`test_read_ahead.py`, 11 cases, and `weight_shares_long_jobs` with 1,024-token jobs in `make regress`; mutant row 132).
 - A failed copy or compress command stops at its first error response: no read or write of the command whose address was not yet offered is issued, and its record waits for what was issued (`test_command_errors.py`, 8 cases; mutant row 131). The write arbiter also drops the held output and LSE addresses of an aborted or failed attention job, so that such a job issues nothing after the abort window even with AWREADY held low (`test_abort_write_hold.py`; finalize unit cases; mutant rows from 140).
 - A record write that gets an error response is reported as a lost record: status 8 in ERR_INFO with the record's own status, its tag and ring index in ERR_TAG, its completion-ring slot in the new ERR_SLOT, the new RECORDS_LOST counter, IRQ_STATUS.ERROR, and every counter counting the job once (`test_record_errors.py`, a failing record first, in the middle and last of a burst on each ring; mutant row 130).
 - The remaining silences are settled, each with its case: the status of a job aborted while its output writes are in flight (a 16-cycle window after the last write response, `test_abort_cases.py`), the meaning of HEAD with descriptors read ahead, PAUSE and DRAIN written together and in either order and the edge at which a drain ends, the edge from which a commit makes a dispatch stale (DISPATCH_TO_Q = 9), and the Q reads of fully masked rows (`test_dispatch_rules.py`, `test_read_ahead.py`). At the end of a drain DRAINING now clears at the edge that sets PAUSE and raises DRAINED (mutant row 150).
@@ -58,7 +58,7 @@ Each case below runs in `make test` on the default build, and `make test-small` 
 
 | Feature | Top-level cases (`dv/tests`) |
 |---|---|
-| Four descriptor rings with doorbells, weighted round-robin dispatch, a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`), `test_order_cases.py` (`doorbell_steps_over_valid_descriptors`, `doorbell_steps_over_bad_descriptors`, `completion_ring_slow_head`), `test_registers.py` (`interrupts_and_errors`), `test_ring_control.py` (`weights_rewritten_while_busy`), `test_shape_limits.py` (`smallest_rings`, `largest_rings`, and `largest_rings_wrap` in `make regress`), `test_read_ahead.py` (descriptor read-ahead and weighted shares with single-page jobs, 12 cases, and `weight_shares_long_jobs` in `make regress`), `test_dispatch_rules.py` (`head_at_each_step`) |
+| Four descriptor rings with doorbells, weighted round-robin dispatch, a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`), `test_order_cases.py` (`doorbell_steps_over_valid_descriptors`, `doorbell_steps_over_bad_descriptors`, `completion_ring_slow_head`), `test_registers.py` (`interrupts_and_errors`), `test_ring_control.py` (`weights_rewritten_while_busy`), `test_shape_limits.py` (`smallest_rings`, `largest_rings`, and `largest_rings_wrap` in `make regress`), `test_read_ahead.py` (descriptor read-ahead and weighted shares with single-page jobs, 11 cases, and `weight_shares_long_jobs` in `make regress`), `test_dispatch_rules.py` (`head_at_each_step`) |
 | Pause, drain and abort per ring, and the global CTRL.ENABLE | `test_queue_control.py` (`pause_ring`, `drain_ring`, `pause_and_drain_with_bursts_in_flight`, `abort_with_bursts_in_flight`, `abort_with_held_append`, `disable_lets_dispatched_jobs_finish`), `test_ring_control.py` (17 cases, at every step of the head job, on two rings at once and with commands), `test_config_race.py` (`enable_toggles`), `test_abort_cases.py` (eight cases on the 16-cycle abort window), `test_abort_write_hold.py` (four cases with AWREADY held across the abort), `test_dispatch_rules.py` (`pause_write_edge`, `pause_and_drain_edges`, `drain_end_edges`, `abort_edge_after_last_response`), `test_read_ahead.py` (`pause_and_drain_together`, `drain_end_against_pause_write`) |
 | An aborted job leaves every other job bit-identical | `test_queue_control.py` (`abort_with_bursts_in_flight`), `test_ring_control.py` (every case) |
 | Eight configuration slots with shadow registers, commit and the generation check at dispatch | `test_registers.py` (`commit_and_generation`), `test_queues.py` (`stale_slot_generation`), `test_config_race.py` (nine cases racing commits against dispatch, and the generation wrap in `make regress`), hostile mix seeds 101 and 102 (`test_mix.py`, `test_mix_hostile`), `test_dispatch_rules.py` (`commit_edge`), `test_read_ahead.py` (`generation_checked_at_dispatch`) |
