@@ -297,7 +297,7 @@ Descriptor rings, q = 0..3, block at 0x100 + 0x20*q:
    * - +0x0C
      - HEAD
      - RO
-     - [15:0] index of the oldest descriptor not yet dispatched or completed (descriptors read ahead are neither)
+     - [15:0] index of the oldest descriptor not yet dispatched or completed (descriptors read ahead are neither). HEAD stays below 2^SIZE as it moves. A SIZE change leaves it as it is, so it can read at or above the new 2^SIZE until it next moves
      - 0
    * - +0x10
      - TAIL
@@ -672,7 +672,7 @@ A record is 32 bytes, written as one beat with 32 byte strobes.
    * - 4, 5
      - 63:0
      - masked_rows
-     - attention: bit r set when row r had no unmasked token
+     - attention: bit r set when row r had no unmasked token. 0 for copy, compress and invalidate commands
    * - 6, 7
      - \
      - reserved
@@ -755,7 +755,7 @@ Frame ``i`` starts at ``KV_BASE + (i << FRAME_SHIFT)``. The K plane starts at th
 Query, output, LSE and new rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Query row ``r = u*G + h`` belongs to query token ``u`` (0 to qtok - 1) and head ``h`` (0 to G - 1) of the group, so a job has ``R = G * qtok`` rows. Query token ``u`` has position ``qpos0 + u``. Row ``r`` of Q is D BF16 values at ``q_addr + 2rD``, and row ``r`` of the output is D BF16 values at ``out_addr + 2rD``. The LSE of row ``r`` is an FP32 value at ``lse_addr + 4r``. Unless the job fails or is aborted first, the engine reads the Q rows of every row 0 to R - 1 of each attention job that passes validation, rows that turn out fully masked and jobs with ``start == end`` included, as the 64-byte lines from q_addr up to ``q_addr + 2RD`` rounded up to a line, and nothing else of that area. New K row ``i`` is D BF16 values at ``new_addr + 2iD``, new V row ``i`` at ``new_addr + 2(new_rows + i)D``, and both belong to position ``qpos0 + i``.
+Query row ``r = u*G + h`` belongs to query token ``u`` (0 to qtok - 1) and head ``h`` (0 to G - 1) of the group, so a job has ``R = G * qtok`` rows. Query token ``u`` has position ``qpos0 + u``. Row ``r`` of Q is D BF16 values at ``q_addr + 2rD``, and row ``r`` of the output is D BF16 values at ``out_addr + 2rD``. The LSE of row ``r`` is an FP32 value at ``lse_addr + 4r``. Attention jobs issue their Q reads in dispatch order, so the order of Q reads on read port 0 shows the dispatch order. Unless the job fails or is aborted first, the engine reads the Q rows of every row 0 to R - 1 of each attention job that passes validation, rows that turn out fully masked and jobs with ``start == end`` included, as the 64-byte lines from q_addr up to ``q_addr + 2RD`` rounded up to a line, and nothing else of that area. New K row ``i`` is D BF16 values at ``new_addr + 2iD``, new V row ``i`` at ``new_addr + 2(new_rows + i)D``, and both belong to position ``qpos0 + i``.
 
 Page formats
 ------------
@@ -802,11 +802,11 @@ A job of slot ``s`` uses the slot's active configuration at dispatch: head dimen
 
 Token ``pos`` is masked for row ``r`` (query token ``u``) when it lies outside ``[start, end)``, when the slot is causal and ``pos > qpos0 + u``, or when ``W`` is not 0 and ``pos + W <= qpos0 + u``. Every other token contributes. Masked tokens never affect a result, whatever their data (NaN and infinity patterns included).
 
-The slot's KV format must suit every entry the job reads: a BF16 slot reads BF16 and compressed entries, an FP8 slot reads FP8 entries. Any other entry format fails the job with format mismatch.
+The slot's KV format must suit every entry the job reads: a BF16 slot reads BF16 and compressed entries, an FP8 slot reads FP8 entries. Any other entry format fails the job with format mismatch. Before it fails, the job may read planes of such a page in the layout of the entry's format, and in the BF16 layout for the reserved format 3.
 
-For every row the engine writes D BF16 outputs and the LSE. A row whose running maximum is still minus infinity at the end (no contributing token, or every contributing score is minus infinity) writes +0 outputs and an LSE of minus infinity (0xFF800000), and sets bit ``r`` of masked_rows. A job with ``start == end`` reads no page, and every row is such a row. Its outputs do not depend on Q, so its record can be written before its Q read returns, and an error response to that read is then discarded. Rows R to 63 are not written.
+For every row the engine writes D BF16 outputs and the LSE. A row whose running maximum is still minus infinity at the end (no contributing token, or every contributing score is minus infinity) writes +0 outputs and an LSE of minus infinity (0xFF800000), and sets bit ``r`` of masked_rows. A job with ``start == end`` reads no page, and every row is such a row. Its outputs do not depend on Q, so its record can be written before its Q read is issued or returns. The data of that read and any error response to it are then discarded, so you can reuse the Q buffer at the record, but the read can still appear on the bus after it. Rows R to 63 are not written.
 
-The engine processes every 16-token tile (tokens ``16j`` to ``16j + 15``) that holds at least one token of ``[start, end)``, in increasing position order. It reads a BF16 or FP8 plane only for the 64-byte beats that hold tokens of ``[start, end)``, and a compressed plane whole, up to its line count. Positions are compared exactly: ``qpos0 + u``, ``pos + W``, ``qpos0 + new_rows`` and the end of a logical block (``block * P + P``, which is 2^32 for the last block of the field) are computed without wrapping.
+The engine processes every 16-token tile (tokens ``16j`` to ``16j + 15``) that holds at least one token of ``[start, end)``, in increasing position order. It reads a BF16 or FP8 plane only for the 64-byte beats that hold tokens of ``[start, end)``, and a compressed plane whole, up to its line count (one line when the count is 0). Positions are compared exactly: ``qpos0 + u``, ``pos + W``, ``qpos0 + new_rows`` and the end of a logical block (``block * P + P``, which is 2^32 for the last block of the field) are computed without wrapping.
 
 The score factor ``c`` of a job is the slot's SCORE_SCALE for a BF16 slot and the FP32 product SCORE_SCALE x K_SCALE (rounded as in Arithmetic) for an FP8 slot. The V factor is 1.0 for a BF16 slot and V_SCALE for an FP8 slot. K_INV_SCALE and V_INV_SCALE are used only to quantize appended rows on FP8 slots.
 
@@ -823,7 +823,7 @@ Copy writes k_lines lines of the source frame's K plane and v_lines lines of its
 Failed and aborted jobs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every descriptor completes exactly once, with one record. The cycles field counts from dispatch until the completion writer hands the record to the write master, which happens only after every write of the job has its write response. A record that then waits behind other clients' bursts for the AXI write channel does not count that wait, because the record's data is fixed when it is handed over. When a job meets several errors, its status is that of the first one detected, and which one that is depends on timing. A descriptor that cannot be read completes with tag 0 and bus error. A record write that returns an error response still advances CRING_TAIL, counts once in JOBS_DONE and once in JOBS_FAILED, raises COMPLETION and ERROR, counts once in RECORDS_LOST, and sets ERR_INFO to status 8 (record lost) with the record's queue and its own status, ERR_TAG to its tag and ring_index, and ERR_SLOT to the completion-ring index it was written to. That slot holds no valid record, and RECORDS_LOST tells you how many were lost since the last clear. A compress command that falls back to raw planes reports result_format 0 and k_lines and v_lines equal to the raw plane length (2PD/64). A failed or aborted attention job stops issuing reads and writes. A read or write of the job whose address has not been offered on AR or AW (VALID raised) when the engine learns of the failure (an error response, a decode error, an invalid translation or the abort) is never issued. An address already offered stays offered until its handshake, as AXI requires, and only the bursts whose address handshake has completed return their data or responses. The engine learns of an error response within a few cycles of taking it, and the top-level cases allow 64 cycles. It learns of an abort within 16 cycles of the edge that ends the ABORT write, also while an address of the job waits for AWREADY or ARREADY. Its output and LSE buffers hold unspecified data (some rows may have been written). Its new rows may or may not have been written to their pages; you must treat them as not appended and run the step again. Its record is written only when none of its data reads (K and V bursts, new rows) and none of its writes is in flight. A block-table line read or a Q read issued for it may still return after the record, and is discarded. Other jobs, including the other context's job, are never affected.
+Every descriptor completes exactly once, with one record. The cycles field counts from dispatch until the completion writer hands the record to the write master, which happens only after every write of the job has its write response. A record that then waits behind other clients' bursts for the AXI write channel does not count that wait, because the record's data is fixed when it is handed over. When a job meets several errors, its status is that of the first one detected, and which one that is depends on timing. A descriptor that cannot be read completes with tag 0 and bus error. A record write that returns an error response still advances CRING_TAIL, counts once in JOBS_DONE and once in JOBS_FAILED, raises COMPLETION and ERROR, counts once in RECORDS_LOST, and sets ERR_INFO to status 8 (record lost) with the record's queue and its own status, ERR_TAG to its tag and ring_index, and ERR_SLOT to the completion-ring index it was written to. That slot holds no valid record, and RECORDS_LOST tells you how many were lost since the last clear. A compress command that falls back to raw planes reports result_format 0 and k_lines and v_lines equal to the raw plane length (2PD/64). A failed or aborted attention job stops issuing reads and writes. A read or write of the job whose address has not been offered on AR or AW (VALID raised) when the engine learns of the failure (an error response, a decode error, an invalid translation, a format mismatch or the abort) is never issued. An address already offered stays offered until its handshake, as AXI requires, and only the bursts whose address handshake has completed return their data or responses. The engine learns of an error response within a few cycles of taking it, and the top-level cases allow 64 cycles. It learns of an abort within 16 cycles of the edge that ends the ABORT write, also while an address of the job waits for AWREADY or ARREADY. Its output and LSE buffers hold unspecified data (some rows may have been written). Its new rows may or may not have been written to their pages; you must treat them as not appended and run the step again. Its record is written only when none of its data reads (K and V bursts, new rows) and none of its writes is in flight. A block-table line read or a Q read issued for it may still return after the record, and is discarded. Other jobs, including the other context's job, are never affected.
 
 A copy or compress command fails only with bus error, and stops by the same rule: once the engine learns of an error response to one of its reads or writes, no read or write of the command whose address has not been offered is issued (a write burst whose address was offered gets all its data beats), and its record is written only when none of its reads and writes is in flight. The destination frame then holds unspecified data.
 
@@ -866,11 +866,11 @@ Ordering
 Translation and the invalidation fence
 --------------------------------------
 
-The engine caches block-table entries, tagged by sequence, layer, KV head and logical block. A miss reads the 64-byte line of eight entries that holds the entry and installs only the valid entries of that line. A lookup answered by an invalid entry reads the line once more before the job fails with invalid translation, so you can allocate pages for a growing sequence without invalidating.
+The engine caches block-table entries, tagged by sequence, layer, KV head and logical block. A miss reads the 64-byte line of eight entries that holds the entry and installs only the valid entries of that line. A lookup that joins a line read issued before it and is answered by an invalid entry reads the line once more. An invalid entry from a line read issued after the lookup fails the job with invalid translation. You can therefore allocate pages for a growing sequence without invalidating.
 
-The cache holds BTC_ENTRIES entries in BTC_ENTRIES/4 sets of four ways. An entry is placed in the set whose index is the XOR of the low log2(BTC_ENTRIES/4) bits of its block, layer, KV head and sequence. An installed entry takes a free way of its set, or else the way that the set's round-robin pointer names, and the pointer then moves to the next way. Every lookup counts once in BTC_HITS or BTC_MISSES. A lookup that joins a line read already in flight for another lookup counts as a miss.
+The cache holds BTC_ENTRIES entries in BTC_ENTRIES/4 sets of four ways. An entry is placed in the set whose index is the XOR of the low log2(BTC_ENTRIES/4) bits of its block, layer, KV head and sequence. An installed entry takes the lowest free way of its set, or else the way that the set's round-robin pointer names. Only such a replacement moves the pointer, to the next way. A job looks up each logical block of its range once for its reads, and each block that receives its new rows once for its writes. A translation discarded by an invalidation, or answered by an invalid entry after joining an earlier line read, is looked up again. Every lookup counts once in BTC_HITS or BTC_MISSES. A lookup that joins a line read already in flight for another lookup counts as a miss.
 
-An invalidation by sequence removes every cached entry of that sequence (all layers and KV heads); invalidate all removes every entry. The invalidation completes, and its record is written, once every transaction that the engine issued with a translation obtained before the invalidation has its last read beat or write response. Translations held for later use and not yet used are discarded and looked up again, and a plane partly read when the invalidation takes effect continues with a fresh translation. The same holds for the rows of an append partly written to a page: the remaining rows are written with a fresh translation. If the entry's format or compressed length has changed for such a plane, the job fails with format mismatch.
+An invalidation by sequence removes every cached entry of that sequence (all layers and KV heads); invalidate all removes every entry. The invalidation completes, and its record is written, once every transaction that the engine issued with a translation obtained before the invalidation has its last read beat or write response. Translations held for later use and not yet used are discarded and looked up again, and a plane partly read when the invalidation takes effect continues with a fresh translation. The same holds for the rows of an append partly written to a page: the remaining rows are written with a fresh translation. If the entry's format or compressed length has changed for such a plane, the job fails with format mismatch. A plane counts as partly read from the issue of its first burst until the issue of its last. A plane whose bursts have all been issued is read from its old translation and does not fail when its entry changes.
 
 Host procedures
 ~~~~~~~~~~~~~~~
@@ -903,7 +903,7 @@ Targets
      - at least 85% of cycles carry a beat on each read port
      - make test (utilization test)
    * - Accuracy against FP64 NumPy attention on the same inputs
-     - per-row relative L2 error at most 2^-9, LSE error at most 2^-12
+     - per-row relative L2 error at most 2^-9, LSE error at most 2^-12 where ``|c| * sum |q[d] k[d]| <= 2^10`` for every score and the context is at most 4,096 tokens
      - make test (accuracy test)
    * - The utilization run with one page in 16 migrated and invalidated
      - utilization at least 75%, outputs bit-identical to the run without migration

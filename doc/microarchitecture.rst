@@ -345,7 +345,7 @@ The table is a ring of 16 slots shared by both ports. A slot stands for one bloc
 Issue
 ~~~~~
 
-Each issue engine walks the table with its own pointer and follows jobs in dispatch order. For each slot it checks the translation, then computes the address in three registered steps (shift of the page by the frame shift, frame base, plane offset plus the first beat) and then issues the plane's bursts, one AR per cycle while a region is free. A plane therefore costs four cycles of set-up before its first burst. A BF16 or FP8 plane is read from the beat of the first token in range to the beat after the last one. A compressed plane is read from its start for its line count, clamped to at least one line and at most the raw plane size, which keeps a bad length from reading beyond the plane. A burst is issued only with the translation its address was built from and only while that translation's epoch is current. Otherwise the engine returns to the check step and builds the address again.
+Each issue engine walks the table with its own pointer and follows jobs in dispatch order. For each slot it checks the translation, then computes the address in three registered steps (shift of the page by the frame shift, frame base, plane offset plus the first beat) and then issues the plane's bursts, one AR per cycle while a region is free. A plane therefore costs four cycles of set-up before its first burst. A BF16 or FP8 plane is read from the beat of the first token in range to the beat after the last one. A compressed plane is read from its start for its whole line count, also when that is longer than the raw plane. A count of 0 is read as one line, so that the decoder sees the plane and fails the job with decode error. A burst is issued only with the translation its address was built from and only while that translation's epoch is current. Otherwise the engine returns to the check step and builds the address again.
 
 Reorder buffer
 ~~~~~~~~~~~~~~
