@@ -56,7 +56,8 @@ Properties
    * - ``sk_rr_arb`` and ``sk_wrr_arb`` (``sk_arb_prop_chk``)
      - At most one grant, grants only to requesters, a grant whenever someone requests,
        a matching index, and a steady requester passed over at most N-1 times
-       (round-robin) or (N-1)(2^WEIGHT_WIDTH-1) times (weighted).
+       (round-robin) or (N-1)(2^WEIGHT_WIDTH-1) times (weighted). The weighted harness
+       also proves that the turn holder (``holder``) is granted whenever it requests.
      - The harness advances only when someone requests.
    * - ``sk_bt_walker_fence`` (``sk_bt_walker_fence_prop_chk``)
      - Each epoch count equals the translations of that epoch that clients hold, so it
@@ -480,7 +481,7 @@ unit-test survivors to the top-level selection.
 Fault rows
 ----------
 
-Rows 127 to 132, 140 to 142 and 147 to 150 are not drawn. Each puts back, as a one-line change, a design fault that a case found and that was then fixed, so that a case is shown to catch it. Their operator reads ``restore fault``, and they are deliberate test bugs like the drawn rows. Each ran alone with ``python3 scripts/mutants.py run --only <id>`` and was killed by the unit test in its row, in the time in its ``seconds`` column.
+Rows 127 to 132, 140 to 142 and 147 to 151 are not drawn. Each puts back, as a one-line change, a design fault that a case found and that was then fixed, so that a case is shown to catch it. Their operator reads ``restore fault``, and they are deliberate test bugs like the drawn rows. Each ran alone with ``python3 scripts/mutants.py run --only <id>`` and was killed by the unit test in its row, in the time in its ``seconds`` column.
 
 .. list-table::
    :header-rows: 1
@@ -528,6 +529,9 @@ Rows 127 to 132, 140 to 142 and 147 to 150 are not drawn. Each puts back, as a o
    * - 150
      - DRAINING clears one edge before PAUSE is set and DRAINED is raised (record writer unit case ``drain_end_edge``).
      - ``test_read_ahead.drain_end_against_pause_write``, ``test_dispatch_rules.drain_end_edges``
+   * - 151
+     - Another ring is granted while the turn holder's next head is in its checks, so a descriptor completed at HEAD without dispatch ends its ring's turn (queue manager unit case ``turn_kept_after_rejected_head``).
+     - ``test_dispatch_rules.turn_kept_after_rejected_head``
 
 
 Mutant results

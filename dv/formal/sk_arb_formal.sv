@@ -42,6 +42,8 @@ module sk_arb_formal #(
 
   // Pick the plain or the weighted arbiter
   if (WEIGHTED) begin : g_weighted
+    logic [N-1:0] holder;
+
     sk_wrr_arb #(
         .N           (N),
         .WEIGHT_WIDTH(WEIGHT_WIDTH)
@@ -52,8 +54,17 @@ module sk_arb_formal #(
         .weight     (weight),
         .advance    (advance),
         .grant      (grant),
-        .grant_index(grant_index)
+        .grant_index(grant_index),
+        .holder     (holder)
     );
+
+    // A turn holder that requests is granted, so a dispatcher that waits for it keeps its turn
+    always_comb begin
+      if (!first_cycle) begin
+        assert ((holder & (holder - 1'b1)) == '0);
+        assert ((holder & request) == '0 || grant == holder);
+      end
+    end
   end else begin : g_plain
     sk_rr_arb #(
         .N(N)

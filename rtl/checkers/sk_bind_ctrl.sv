@@ -86,6 +86,7 @@ bind sk_queue_dispatch sk_queue_dispatch_chk u_dispatch_chk (
     .rst_n         (rst_n),
     .offer         (offer),
     .grant         (grant),
+    .hold          (hold),
     .alloc_valid   (alloc_valid),
     .free_valid    (free_valid),
     .dispatch_valid(dispatch.valid),

@@ -7,6 +7,7 @@ module sk_queue_dispatch_chk
     input logic                rst_n,
     input logic [  QUEUES-1:0] offer,
     input logic [  QUEUES-1:0] grant,
+    input logic                hold,
     input logic                alloc_valid,
     input logic                free_valid,
     input logic                dispatch_valid,
@@ -49,6 +50,21 @@ module sk_queue_dispatch_chk
   assert_grant_spacing :
   assert property (grant != '0 |=> grant == '0)
   else $error("grants in two consecutive cycles");
+
+  // The wait for the turn holder's head checks
+  logic [1:0] held_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !hold) begin
+      held_cycles <= '0;
+    end else if (held_cycles != 2'd3) begin
+      held_cycles <= held_cycles + 1'b1;
+    end
+  end
+
+  assert_hold_bounded :
+  assert property (hold |-> held_cycles < 2'd2)
+  else $error("dispatch held for the turn holder more than two cycles");
 
   assert_dispatch_reserved :
   assert property (dispatch_valid |-> ctx_reserved[dispatch_ctx])

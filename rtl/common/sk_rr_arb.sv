@@ -12,6 +12,11 @@ module sk_rr_arb #(
     output logic [IndexWidth-1:0] grant_index
 );
 
+  // Turn holder, always clear at weight 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N-1:0] holder;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Run the weighted arbiter with every weight at 1, so each grant moves the pointer on
   sk_wrr_arb #(
       .N           (N),
@@ -23,7 +28,8 @@ module sk_rr_arb #(
       .weight     ('1),
       .advance    (advance),
       .grant      (grant),
-      .grant_index(grant_index)
+      .grant_index(grant_index),
+      .holder     (holder)
   );
 
 endmodule

@@ -11,7 +11,8 @@ module sk_wrr_arb #(
     input  logic [         N-1:0][WEIGHT_WIDTH-1:0] weight,
     input  logic                                    advance,
     output logic [         N-1:0]                   grant,
-    output logic [IndexWidth-1:0]                   grant_index
+    output logic [IndexWidth-1:0]                   grant_index,
+    output logic [         N-1:0]                   holder
 );
 
   logic [           N-1:0] priority_mask;
@@ -19,7 +20,6 @@ module sk_wrr_arb #(
   logic [           N-1:0] candidates;
   logic [           N-1:0] mask_after_grant;
   logic [           N-1:0] mask_from_grant;
-  logic [           N-1:0] holder;
   logic [WEIGHT_WIDTH-1:0] streak;
   logic [WEIGHT_WIDTH-1:0] streak_next;
   logic [WEIGHT_WIDTH-1:0] granted_weight;

@@ -7,6 +7,7 @@ module sk_queue_dispatch
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                 [  QUEUES-1:0]      offer,
+    input  logic                 [  QUEUES-1:0]      checking,
     input  sk_queue_head_t       [  QUEUES-1:0]      head,
     input  logic                 [  QUEUES-1:0][7:0] weight,
     output logic                 [  QUEUES-1:0]      grant,
@@ -33,6 +34,8 @@ module sk_queue_dispatch
   sk_slot_t                      winner_slot;
   logic                          granted;
   logic                          bubble;
+  logic           [  QUEUES-1:0] holder;
+  logic                          hold;
   logic           [CONTEXTS-1:0] ctx_open;
   logic           [CONTEXTS-1:0] ctx_reserved;
   logic           [CONTEXTS-1:0] ctx_handed;
@@ -63,10 +66,14 @@ module sk_queue_dispatch
     end
   end
 
+  // Wait while the turn holder checks its next head, because a grant to another ring would end
+  // the turn. Each head is checked within two cycles, which bounds the wait.
+  assign hold = |(holder & checking);
+
   // Heads that can take their resources this cycle
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      request[q] = offer[q] && !bubble && free_valid;
+      request[q] = offer[q] && !bubble && !hold && free_valid;
       unique case (head[q].kind)
         KIND_ATTENTION: request[q] = request[q] && |ctx_open && !attention_busy;
         KIND_COMMAND: request[q] = request[q] && !cmd.valid;
@@ -86,7 +93,8 @@ module sk_queue_dispatch
       .weight     (weight),
       .advance    (granted),
       .grant      (arb_grant),
-      .grant_index(winner)
+      .grant_index(winner),
+      .holder     (holder)
   );
 
   assign granted = |request;

@@ -37,6 +37,7 @@ module sk_queue_mgr
   logic                                             load_error;
   logic                                             fetch_busy;
   logic             [       QUEUES-1:0]             offer;
+  logic             [       QUEUES-1:0]             checking;
   sk_queue_head_t   [       QUEUES-1:0]             head;
   logic             [       QUEUES-1:0]             grant;
 
@@ -120,6 +121,7 @@ module sk_queue_mgr
         .queue_busy          (queue_busy[q]),
         .queue_aborting      (queue_aborting[q]),
         .offer               (offer[q]),
+        .checking            (checking[q]),
         .head                (head[q]),
         .grant               (grant[q]),
         .ring_head           (stat.ring_head[q]),
@@ -148,6 +150,7 @@ module sk_queue_mgr
       .clk        (clk),
       .rst_n      (rst_n),
       .offer      (offer),
+      .checking   (checking),
       .head       (head),
       .weight     (weight),
       .grant      (grant),

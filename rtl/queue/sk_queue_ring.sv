@@ -29,6 +29,7 @@ module sk_queue_ring
     input  logic                                         queue_busy,
     input  logic                                         queue_aborting,
     output logic                                         offer,
+    output logic                                         checking,
     output sk_queue_head_t                               head,
     input  logic                                         grant,
     output logic           [RING_INDEX_W-1:0]            ring_head,
@@ -72,6 +73,7 @@ module sk_queue_ring
   logic                            abort_range;
   logic                            abort_walk;
   logic                            drain_stop;
+  logic                            head_open;
 
   // The copy view of the head is read only for its line counts
   /* verilator lint_off UNUSEDSIGNAL */
@@ -309,8 +311,14 @@ module sk_queue_ring
   // Offer a checked head. The check stage registers the slot with its generation, so a grant
   // uses the slot of the cycle before it and a commit is seen from the edge after its transfer.
   // A finished drain holds the ring for the cycle before the register bank shows PAUSE.
-  assign offer = head_valid && age == 2'(CheckedAge) && !abort_request && !drain_stop && !drained
-              && !offered_blocked && (offered_abort_mark || (enable && !ring_pause));
+  assign head_open = !abort_request && !drain_stop && !drained;
+  assign offer = head_valid && age == 2'(CheckedAge) && head_open && !offered_blocked
+              && (offered_abort_mark || (enable && !ring_pause));
+
+  // Report a head still in its checks that could then be offered, so that the dispatcher keeps
+  // the turn of this ring. The abort cycle is left out to bound the wait to CheckedAge cycles.
+  assign checking = head_valid && age != 2'(CheckedAge) && head_open
+                 && (abort_range || (enable && !ring_pause));
 
   always_comb begin
     head.kind = offered_kind;

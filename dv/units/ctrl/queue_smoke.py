@@ -23,6 +23,7 @@ from ctrl_env import (
     IRQ_ENABLE,
     IRQ_ERROR,
     IRQ_STATUS,
+    OP_ATTENTION,
     OP_COPY,
     OP_INVAL_SEQ,
     ST_ABORTED,
@@ -1150,3 +1151,99 @@ async def commit_edge_against_waiting_heads(dut):
                 dut._log.info("%s: grant %s the edge that ends the commit, %s", label, when, "dispatched" if dispatched else "stale slot")
         assert seen == {"before", "at", "after"}, f"{reason}: the sweep reached only {seen}"
     dut._log.info("every wait reached every side of the commit edge with both generations: %d outcomes", len(outcomes))
+
+
+def weighted_turns(counts, weights):
+    """Ring of each grant when every ring always has a dispatchable head: each ring in turn takes
+    up to its weight, or what it has left."""
+    remaining = list(counts)
+    order = []
+    ring = 0
+    while any(remaining):
+        take = min(max(weights[ring], 1), remaining[ring])
+        order += [ring] * take
+        remaining[ring] -= take
+        ring = (ring + 1) % len(counts)
+    return order
+
+
+def follower(opcode, tag, seq):
+    if opcode == OP_INVAL_SEQ:
+        return dict(opcode=OP_INVAL_SEQ, tag=tag, seq_id=seq)
+    return attention_desc(tag=tag, seq_id=seq)
+
+
+@cocotb.test()
+async def turn_kept_after_rejected_head(dut):
+    """A descriptor completed at HEAD without dispatch counts as one dispatch of its ring's turn,
+    and the ring keeps the turn while its next head, already read, is being checked. With nothing
+    read behind the rejected head the turn passes on."""
+    await start(dut, seed=37)
+    bench = Bench(dut)
+    await bench.setup()
+    apb = bench.apb
+    grant = dut.u_queue_mgr.grant
+    grants = []
+
+    # Short descriptor reads keep every ring's read-ahead full while it dispatches
+    bench.mem.latency = 3
+
+    async def watch_grants():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            value = int(grant.value)
+            if value:
+                grants.append(value.bit_length() - 1)
+
+    cocotb.start_soon(watch_grants())
+
+    # Rejected head on ring 0, its followers, and ring 1's descriptors
+    cases = [
+        ("unknown opcode", 2, "opcode", OP_ATTENTION, 4, 4),
+        ("stale generation", 3, "stale", OP_ATTENTION, 4, 4),
+        ("unreadable", 2, "read error", OP_INVAL_SEQ, 4, 4),
+        ("unknown opcode with nothing read behind it", 2, "opcode", OP_ATTENTION, 0, 2),
+    ]
+    tags = iter(range(0xD00, 0xE00))
+    for label, weight, fault, opcode, followers, others in cases:
+        await apb.write(ring_reg(0, "WEIGHT"), weight)
+        await apb.write(ring_reg(0, "CTRL"), 0x1)
+        await apb.write(ring_reg(1, "CTRL"), 0x1)
+
+        # Post the rejected head, then the followers on both rings
+        x_tag = next(tags)
+        if fault == "opcode":
+            x_desc, x_status = dict(opcode=0x3F, tag=x_tag), ST_BAD_DESC
+        elif fault == "stale":
+            x_desc, x_status = attention_desc(tag=x_tag, seq_id=300, generation=2), ST_STALE_SLOT
+        else:
+            bench.mem.error_addrs.add(RING_BASE[0] + 64 * bench.tail[0])
+            x_desc, x_status = attention_desc(tag=x_tag, seq_id=300), ST_BUS
+        ring0 = [x_desc] + [follower(opcode, next(tags), 310 + i) for i in range(followers)]
+        ring1 = [follower(opcode, next(tags), 320 + i) for i in range(others)]
+        await bench.post(0, ring0)
+        await bench.post(1, ring1)
+        await idle_cycles(dut, 300)
+
+        # Release both rings together with CTRL.ENABLE clear
+        first_record = len(bench.records.records)
+        first_grant = len(grants)
+        await apb.write(CTRL, 0)
+        await apb.write(ring_reg(0, "CTRL"), 0)
+        await apb.write(ring_reg(1, "CTRL"), 0)
+        await apb.write(CTRL, 1)
+        total = len(ring0) + len(ring1)
+        await release_all(bench, lambda: len(bench.records.records) == first_record + total)
+
+        # Ring of every grant, the rejected head included
+        order = grants[first_grant:]
+        expected = weighted_turns([len(ring0), len(ring1)], [weight, 1])
+        shown = "".join("AB"[ring] for ring in order)
+        assert order == expected, f"{label}, weight {weight}: grants {shown}, expected {''.join('AB'[ring] for ring in expected)}"
+        rejected = [record for record in bench.records.records[first_record:] if record["queue"] == 0 and record["status"] != ST_SUCCESS]
+        assert len(rejected) == 1 and rejected[0]["status"] == x_status, f"{label}: rejected records {rejected}"
+        assert rejected[0]["tag"] == (0 if fault == "read error" else x_tag), rejected[0]
+        bench.mem.error_addrs.clear()
+        await apb.write(CRING_HEAD, len(bench.records.records) % 16)
+        dut._log.info("%s at HEAD, weight %d: grants %s", label, weight, shown)
