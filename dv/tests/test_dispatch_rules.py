@@ -9,15 +9,18 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from helpers_ext import final_check, head_dim_for_build, poll_until, record_write, service_until, start_bench
 
 from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
-from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, OUTPUT_WRITE_ID, POISON, Bench, model_slot
+from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, OUTPUT_WRITE_ID, POISON, Bench, model_slot, raw_descriptor
 from sk_tb.env import TopEnv
 from sk_tb.host import (
+    CTRL_ENABLE,
     DESCRIPTOR_BYTES,
     IRQ_DRAINED_SHIFT,
     LINE_BYTES,
     MAX_ROWS,
+    REG_CTRL,
     REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
+    REG_JOBS_DONE,
     RING_CTRL,
     RING_CTRL_ABORT,
     RING_CTRL_DRAIN,
@@ -28,6 +31,7 @@ from sk_tb.host import (
     RING_STATUS_EMPTY,
     RING_STATUS_PAUSED,
     RING_TAIL,
+    RING_WEIGHT,
     SLOT_COMMIT,
     SLOT_GENERATION,
     SlotConfig,
@@ -1163,6 +1167,197 @@ async def drain_end_edges(dut):
         if run.status & RING_STATUS_DRAINING or run.control & RING_CTRL_DRAIN:
             problems.append(f"{run.label}: still draining, STATUS 0x{run.status:x} and CTRL 0x{run.control:x}")
     print(f"drain end: clearing write edge minus drain end and PAUSE after the drain: {' '.join(pattern)}", flush=True)
+
+    for line in problems:
+        env.log.error("%s", line)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    await env.finish()
+
+
+TURN_READS = ReadPortConfig(latency=3)
+TURN_WRITES = WritePortConfig(b_latency=3)
+TURN_WEIGHTS = ((2, 1), (3, 1))
+TURN_RINGS = ("A", "B")
+TURN_JOBS = 4
+TURN_SETTLE = 300
+TURN_QUIET = 400
+TURN_SEED = 67
+TURN_SEQUENCE = 300
+UNKNOWN_OPCODE = 0x3F
+
+# Heads placed before A1 on ring 0, with the status each completes with
+TURN_HEADS = {
+    None: None,
+    "unknown opcode": Status.BAD_DESCRIPTOR,
+    "stale generation": Status.STALE_SLOT,
+    "read error": Status.BUS_ERROR,
+}
+
+
+def turn_order(weights, rings):
+    """Labels in dispatch order by weighted round-robin from ring 0, each ring keeping its turn for WEIGHT dispatches or until it runs out."""
+    waiting = [list(labels) for labels in rings]
+    order = []
+    ring = 0
+    while any(waiting):
+        while not waiting[ring]:
+            ring = (ring + 1) % len(waiting)
+        for _ in range(weights[ring]):
+            if not waiting[ring]:
+                break
+            order.append(waiting[ring].pop(0))
+        ring = (ring + 1) % len(waiting)
+    return order
+
+
+def first_q_read(env, job, since):
+    start = job.descriptor.q_addr
+    reads = [txn for txn in env.mem.r0.transactions(start, start + LINE_BYTES, ids={CONTROL_READ_ID}) if txn.issue_cycle >= since]
+    return min((txn.valid_cycle for txn in reads), default=None)
+
+
+def ring_reads(env, host, queue, count, since):
+    """Number of ring slots whose descriptor data has returned since the given cycle."""
+    slots = set()
+    base = host.rings[queue]
+    for txn in env.mem.r0.transactions(base, base + DESCRIPTOR_BYTES * count, ids={CONTROL_READ_ID}):
+        if txn.issue_cycle >= since and txn.done_cycle is not None:
+            slots.update(range(max(txn.addr, base) // DESCRIPTOR_BYTES, min(txn.end_addr, base + DESCRIPTOR_BYTES * count) // DESCRIPTOR_BYTES))
+    return len(slots)
+
+
+async def place_head(bench, head, seq, rng):
+    """Place the head of ring 0 without a doorbell, and return its job and any error range it needs."""
+    host = bench.host
+    if head == "unknown opcode":
+        job = await bench.submit(0, raw_descriptor(UNKNOWN_OPCODE, host.take_tag()), label=head, doorbell=False)
+        return job, None
+    descriptor = bench.attention(seq, 0, rng)
+    if head == "stale generation":
+        descriptor.generation = (host.generations[0] + 1) & 0xFFFF
+        return await bench.submit(0, descriptor, label=head, doorbell=False), None
+
+    # Fail the descriptor read, so that the head completes with tag 0
+    address = host.rings[0] + DESCRIPTOR_BYTES * host.tails[0]
+    error = bench.env.mem.inject_error(address, DESCRIPTOR_BYTES, write=False, port="r0", ids={CONTROL_READ_ID})
+    job = await bench.submit(0, descriptor, label=head, model=False, doorbell=False, record_tag=0)
+    job.result = bench.engine.unreadable(0, job.index)
+    return job, error
+
+
+async def turn_run(env, weights, head):
+    """One run from reset: ring 0 holds the head and A1 to A4, ring 1 holds B1 to B4, and both rings are released together."""
+    what = f"weights {weights[0]} and {weights[1]}, " + (f"{head} at HEAD of ring 0" if head else "no head before A1")
+    problems = []
+    await env.reset()
+    base = env.cycle
+    env.memory.pages.clear()
+    env.mem.failed_writes.clear()
+
+    # Program the slot, the weights and PAUSE, then enable
+    config = SlotConfig(head_dim=64, group=1, page=16)
+    bench = Bench(env, name="turns", frame_shift=frame_shift_for([config]))
+    host = bench.host
+    await bench.setup(enable=False)
+    await bench.program_slot(0, config)
+    for queue, weight in enumerate(weights):
+        await env.apb.write(ring_register(queue, RING_WEIGHT), weight)
+        await host.set_ring_control(queue, RING_CTRL_PAUSE)
+    await env.apb.write(REG_CTRL, CTRL_ENABLE)
+
+    # Place the head and the single-page jobs, each on its own sequence
+    rng = np.random.default_rng(TURN_SEED)
+    sequences = []
+    for number in range(1 + len(TURN_RINGS) * TURN_JOBS):
+        seq = host.new_sequence(TURN_SEQUENCE + number, config)
+        host.fill_random(seq, config.page, rng)
+        sequences.append(seq)
+    first, error = (None, None) if head is None else await place_head(bench, head, sequences.pop(), rng)
+    if first is not None:
+        bench.expect_status(first, TURN_HEADS[head])
+    jobs = {}
+    for queue, name in enumerate(TURN_RINGS):
+        for number in range(1, TURN_JOBS + 1):
+            job = await bench.submit(queue, bench.attention(sequences.pop(), 0, rng), label=f"{what}: {name}{number}", doorbell=False)
+            bench.expect_status(job, Status.SUCCESS)
+            jobs[f"{name}{number}"] = job
+
+    # Announce both rings and let them read ahead while paused
+    for queue in range(len(TURN_RINGS)):
+        await host.doorbell(queue)
+    await env.cycles(TURN_SETTLE)
+    await bench.collect()
+    ahead = [ring_reads(env, host, queue, host.tails[queue], base) for queue in range(len(TURN_RINGS))]
+    early = first is not None and first.record is not None
+    for name, job in jobs.items():
+        if job.record is not None or first_q_read(env, job, base) is not None:
+            problems.append(f"{what}: {name} started while its ring was paused")
+    if early and head != "read error":
+        problems.append(f"{what}: the {head} completed while its ring was paused")
+    if ahead[0] < (2 if first is not None else 1) or ahead[1] < 1:
+        problems.append(f"{what}: descriptors read ahead {ahead}, too few for a dispatchable head on each ring at the release")
+
+    # Clear PAUSE on both rings with ENABLE clear, then set ENABLE
+    await env.apb.write(REG_CTRL, 0)
+    for queue in range(len(TURN_RINGS)):
+        await host.set_ring_control(queue, 0)
+    await env.apb.write(REG_CTRL, CTRL_ENABLE)
+    await bench.wait()
+    await host.wait_idle()
+    await env.cycles(TURN_QUIET)
+    await bench.collect()
+    if error is not None:
+        env.mem.remove_error(error)
+
+    # Derive the order from the rule, with the head as one dispatch of ring 0. Only rejected heads are held
+    # back by PAUSE, so a read-error head that completed before the release took no turn and is left out.
+    rings = [[f"{name}{number}" for number in range(1, TURN_JOBS + 1)] for name in TURN_RINGS]
+    if first is not None and not early:
+        rings[0].insert(0, "X")
+    expected = [name for name in turn_order(weights, rings) if name != "X"]
+    reads = {name: first_q_read(env, job, base) for name, job in jobs.items()}
+    missing = [name for name, cycle in reads.items() if cycle is None]
+    if missing:
+        problems.append(f"{what}: no Q read for {' '.join(missing)}")
+    observed = sorted((name for name in jobs if reads[name] is not None), key=lambda name: reads[name])
+    if observed != expected:
+        problems.append(f"{what}: Q reads in the order {' '.join(observed)}, expected {' '.join(expected)}")
+
+    # Check every status, and the head's record, which must be the first of the run
+    for name, job in jobs.items():
+        if job.record is not None and job.record.status != Status.SUCCESS:
+            problems.append(f"{what}: {name} completed with {job.record.status_name.lower()}")
+    if first is not None and first.record is not None:
+        record = first.record
+        tag = 0 if head == "read error" else first.tag
+        if record.status != TURN_HEADS[head] or record.tag != tag:
+            problems.append(f"{what}: head record with {record.status_name.lower()} and tag {record.tag}, expected {TURN_HEADS[head].name.lower()} and tag {tag}")
+        position = next(number for number, item in enumerate(host.records) if item is record)
+        if position:
+            problems.append(f"{what}: the head's record is record {position + 1} of the run, expected the first")
+        if head == "stale generation" and first_q_read(env, first, base) is not None:
+            problems.append(f"{what}: the stale head read its Q")
+    done = await env.apb.read(REG_JOBS_DONE)
+    if done != len(bench.jobs):
+        problems.append(f"{what}: JOBS_DONE reads {done} for {len(bench.jobs)} descriptors")
+
+    # Compare every record and write with the model
+    try:
+        bench.check()
+    except AssertionError as failure:
+        problems.append(f"{what}: model comparison: {str(failure).splitlines()[0]}")
+    outcome = "" if first is None or first.record is None else f", head {first.record.status_name.lower()}" + (" before the release" if early else "")
+    print(f"turns: {what}: {ahead} descriptors read ahead, Q reads {' '.join(observed)}, expected {' '.join(expected)}{outcome}", flush=True)
+    return problems
+
+
+@cocotb.test()
+async def turn_kept_after_rejected_head(dut):
+    env = await TopEnv(dut, read_config=TURN_READS, write_config=TURN_WRITES).start()
+    problems = []
+    for weights in TURN_WEIGHTS:
+        for head in TURN_HEADS:
+            problems += await turn_run(env, weights, head)
 
     for line in problems:
         env.log.error("%s", line)
