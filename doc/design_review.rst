@@ -41,7 +41,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
      - Rounding the exact FP64 output to BF16 alone exceeds a per-row relative L2 error of 2^-9 on about 1% of rows at D=128 and 5% at D=64, and a tie case reaches 2^-8.
      - high
      - The target is kept and measured as the requirements state it, with the worst row and the share of rows above it reported, and the miss is a known issue. P keeps 16 significant bits so the engine's own error stays small, and a second check bounds it against the FP64 result rounded to BF16.
-     - Top tests ``test_targets.accuracy_d64``, ``accuracy_d128`` and ``accuracy_d256`` (Gaussian and outlier-channel data).
+     - Top tests ``test_targets.accuracy_d64_gaussian`` to ``accuracy_d256_outlier``, one per head dimension and data kind (Gaussian and outlier-channel data).
    * - 7
      - Short decode jobs (128 tokens, D=128, G=8): a context held until the record's write response leaves about 800 idle cycles between jobs, and a hazard keyed on the sequence alone serializes its KV heads.
      - medium

@@ -3,7 +3,7 @@
 import cocotb
 import numpy as np
 import pytest
-from ref_fp64 import TARGET_LSE_ERROR, TARGET_ROW_ERROR, AttentionResult, accuracy, attention, bf16_to_f64, round_bf16
+from ref_fp64 import TARGET_LSE_ERROR, TARGET_ROW_ERROR, AttentionResult, accuracy, attention, bf16_to_f64, round_bf16, token_mask
 
 from sk_tb.axi_mem import WritePortConfig
 from sk_tb.bench import Bench, figure, targets_apply
@@ -20,10 +20,13 @@ ENGINE_BOUND = 2.0**-7
 
 ACCURACY_GROUP = 16
 ACCURACY_QUERY_TOKENS = 4
-ACCURACY_ROWS = 1024
+ACCURACY_CONTEXT = TARGET_CONTEXT
+# Fewer rows at the larger head dimensions, because the simulated cycles grow with rows x tokens x D
+ACCURACY_ROWS = {64: 256, 128: 192, 256: 128}
 ACCURACY_ROWS_OTHER_BUILDS = 256
-ACCURACY_CONTEXT = 32
-ACCURACY_QPOS0 = ACCURACY_CONTEXT - ACCURACY_QUERY_TOKENS
+ACCURACY_CONTEXT_OTHER_BUILDS = 32
+TILE_TOKENS = 16
+DATA_KINDS = ("gaussian", "outlier")
 OUTLIER_CHANNEL = 3
 OUTLIER_QK = 6.0
 OUTLIER_V = 20.0
@@ -111,21 +114,22 @@ def ulp_violations(out, ref):
     return np.flatnonzero((np.abs(out - rounded) > unit[:, None]).any(axis=1))
 
 
-async def accuracy_run(dut, head_dim):
-    """Gaussian and outlier-channel jobs at one head dimension, measured against FP64 attention."""
+async def accuracy_run(dut, head_dim, data):
+    """Decode jobs of one data kind at one head dimension, measured against FP64 attention."""
     env = await TopEnv(dut).start()
     bench = Bench(env, frame_shift=frame_shift_for([SlotConfig(head_dim=256, page=16)]))
     await bench.setup()
-    rng = np.random.default_rng(72 + head_dim)
+    rng = np.random.default_rng([72 + head_dim, DATA_KINDS.index(data)])
     config = SlotConfig(head_dim=head_dim, group=ACCURACY_GROUP, page=16)
     await bench.program_slot(0, config)
 
     # Check the rejection of a head dimension this build does not hold
     if head_dim > plusarg_int("sk_max_head_dim", 256):
+        context = ACCURACY_CONTEXT_OTHER_BUILDS
         seq = bench.host.new_sequence(0, config)
-        bench.host.fill_random(seq, ACCURACY_CONTEXT, rng)
+        bench.host.fill_random(seq, context, rng)
         q_bits = to_bf16_bits(rng.standard_normal((ACCURACY_GROUP, head_dim)))
-        job = await bench.submit(0, bench.host.attention_job(seq, 0, q_bits, 0, ACCURACY_CONTEXT, ACCURACY_CONTEXT - 1), label=f"D={head_dim} job on a smaller build")
+        job = await bench.submit(0, bench.host.attention_job(seq, 0, q_bits, 0, context, context - 1), label=f"D={head_dim} job on a smaller build")
         bench.expect_status(job, Status.BAD_DESCRIPTOR)
         await bench.wait()
         bench.check()
@@ -134,85 +138,103 @@ async def accuracy_run(dut, head_dim):
         return
 
     rows_per_job = ACCURACY_GROUP * ACCURACY_QUERY_TOKENS
-    rows = ACCURACY_ROWS if targets_apply(bench.build) else ACCURACY_ROWS_OTHER_BUILDS
-    jobs_per_case = rows // rows_per_job
-    cases = []
+    if targets_apply(bench.build):
+        rows, context = ACCURACY_ROWS[head_dim], ACCURACY_CONTEXT
+    else:
+        rows, context = ACCURACY_ROWS_OTHER_BUILDS, ACCURACY_CONTEXT_OTHER_BUILDS
+    qpos0 = context - ACCURACY_QUERY_TOKENS
 
-    # Submit every job of both data kinds
-    for data in ("gaussian", "outlier"):
-        entries = []
-        for number in range(jobs_per_case):
-            seq = bench.host.new_sequence(len(cases) * jobs_per_case + number, config)
-            q = rng.standard_normal((rows_per_job, head_dim))
-            if data == "gaussian":
-                bench.host.fill_random(seq, ACCURACY_CONTEXT, rng)
-            else:
-                fill_outlier(bench, seq, ACCURACY_CONTEXT, rng)
-                q[:, OUTLIER_CHANNEL] *= OUTLIER_QK
-            q_bits = to_bf16_bits(q)
-            descriptor = bench.host.attention_job(seq, 0, q_bits, 0, ACCURACY_CONTEXT, ACCURACY_QPOS0)
-            job = await bench.submit((len(cases) + number) % 4, descriptor, label=f"D={head_dim} {data} job {number}")
-            entries.append((job, seq, q_bits))
-        cases.append((data, entries))
-    bench.log.info("submitted %d jobs of %d rows at D=%d", 2 * jobs_per_case, rows_per_job, head_dim)
-    await bench.wait()
+    # Check that the query tokens sit at the end of the context and that every row sees all of it
+    seen = token_mask(rows_per_job, ACCURACY_GROUP, np.arange(context), 0, context, qpos0, config.causal, config.window).sum(axis=1)
+    assert (seen == context).all(), f"rows see {seen.min()} to {seen.max()} of {context} tokens"
+    bench.log.info("every row sees all %d tokens, %d tiles, from query positions %d to %d", context, context // TILE_TOKENS, qpos0, context - 1)
+
+    # Submit every job
+    entries = []
+    for number in range(rows // rows_per_job):
+        seq = bench.host.new_sequence(number, config)
+        q = rng.standard_normal((rows_per_job, head_dim))
+        if data == "gaussian":
+            bench.host.fill_random(seq, context, rng)
+        else:
+            fill_outlier(bench, seq, context, rng)
+            q[:, OUTLIER_CHANNEL] *= OUTLIER_QK
+        q_bits = to_bf16_bits(q)
+        descriptor = bench.host.attention_job(seq, 0, q_bits, 0, context, qpos0)
+        job = await bench.submit(number % 4, descriptor, label=f"D={head_dim} {data} job {number}")
+        entries.append((job, seq, q_bits))
+    bench.log.info("submitted %d jobs of %d rows over %d tokens at D=%d", len(entries), rows_per_job, context, head_dim)
+    await bench.wait(timeout_cycles=1_000_000)
     bench.check()
 
     # Measure the engine and the rounded FP64 result against FP64 attention on the same inputs
+    outs, lses, refs = [], [], []
+    for job, seq, q_bits in entries:
+        out, lse = bench.host.job_outputs(job.descriptor, rows_per_job, head_dim)
+        ref = attention(bf16_to_f64(q_bits), seq.k_values(), seq.v_values(), config.natural_scale, 0, context, qpos0, group=ACCURACY_GROUP)
+        outs.append(bf16_to_f64(out))
+        lses.append(lse.astype(np.float64))
+        refs.append(ref)
+    merged = AttentionResult(np.concatenate([r.out for r in refs]), np.concatenate([r.lse for r in refs]), np.concatenate([r.masked for r in refs]))
+    engine_out = np.concatenate(outs)
+    engine = accuracy(engine_out, np.concatenate(lses), merged)
+    rounded = accuracy(round_bf16(merged.out), merged.lse.astype(np.float32).astype(np.float64), merged)
+    name = f"accuracy D={head_dim} {data}, {engine.rows} rows of {context:,} tokens"
+    figure(bench.log, f"{name}: worst per-row relative L2 error {log2_text(engine.worst_error)}, FP64 rounded to BF16 {log2_text(rounded.worst_error)} (target 2^-9)")
+    figure(bench.log, f"{name}: rows above 2^-9 {100 * engine.share_over_target:.2f}%, FP64 rounded to BF16 {100 * rounded.share_over_target:.2f}%")
+    figure(bench.log, f"{name}: worst LSE error {log2_text(engine.worst_lse_error)}, FP64 rounded to FP32 {log2_text(rounded.worst_lse_error)} (target 2^-12)")
+    figure(bench.log, f"{name}: worst distance to the FP64 result rounded to BF16 {log2_text(engine.worst_engine_error)} (bound 2^-7)")
+
+    # Check the engine bound of the arithmetic specification on every build
     failures = []
-    row_misses = []
-    for data, entries in cases:
-        outs, lses, refs = [], [], []
-        for job, seq, q_bits in entries:
-            out, lse = bench.host.job_outputs(job.descriptor, rows_per_job, head_dim)
-            ref = attention(bf16_to_f64(q_bits), seq.k_values(), seq.v_values(), config.natural_scale, 0, ACCURACY_CONTEXT, ACCURACY_QPOS0, group=ACCURACY_GROUP)
-            outs.append(bf16_to_f64(out))
-            lses.append(lse.astype(np.float64))
-            refs.append(ref)
-        merged = AttentionResult(np.concatenate([r.out for r in refs]), np.concatenate([r.lse for r in refs]), np.concatenate([r.masked for r in refs]))
-        engine_out = np.concatenate(outs)
-        engine = accuracy(engine_out, np.concatenate(lses), merged)
-        rounded = accuracy(round_bf16(merged.out), merged.lse.astype(np.float32).astype(np.float64), merged)
-        name = f"accuracy D={head_dim} {data}, {engine.rows} rows of {ACCURACY_CONTEXT} tokens"
-        figure(bench.log, f"{name}: worst per-row relative L2 error {log2_text(engine.worst_error)}, FP64 rounded to BF16 {log2_text(rounded.worst_error)} (target 2^-9)")
-        figure(bench.log, f"{name}: rows above 2^-9 {100 * engine.share_over_target:.2f}%, FP64 rounded to BF16 {100 * rounded.share_over_target:.2f}%")
-        figure(bench.log, f"{name}: worst LSE error {log2_text(engine.worst_lse_error)}, FP64 rounded to FP32 {log2_text(rounded.worst_lse_error)} (target 2^-12)")
-        figure(bench.log, f"{name}: worst distance to the FP64 result rounded to BF16 {log2_text(engine.worst_engine_error)} (bound 2^-7)")
-
-        # Check the engine bound of the arithmetic specification on every build
-        off = ulp_violations(engine_out, merged.out)
-        if off.size:
-            failures.append(f"{name}: {off.size} rows with an output more than one BF16 unit from the rounded FP64 result, first row {off[0]}")
-        if engine.worst_engine_error > ENGINE_BOUND:
-            failures.append(f"{name}: distance {log2_text(engine.worst_engine_error)} to the rounded FP64 result above 2^-7")
-
-        # Check the targets on the default build only
-        if not targets_apply(bench.build):
-            continue
-        if engine.worst_lse_error > TARGET_LSE_ERROR:
-            failures.append(f"{name}: LSE error {log2_text(engine.worst_lse_error)} above 2^-12")
-        if engine.worst_error > TARGET_ROW_ERROR:
-            row_misses.append(f"{name}: worst row {log2_text(engine.worst_error)}, {100 * engine.share_over_target:.2f}% of rows above 2^-9")
+    off = ulp_violations(engine_out, merged.out)
+    if off.size:
+        failures.append(f"{name}: {off.size} rows with an output more than one BF16 unit from the rounded FP64 result, first row {off[0]}")
+    if engine.worst_engine_error > ENGINE_BOUND:
+        failures.append(f"{name}: distance {log2_text(engine.worst_engine_error)} to the rounded FP64 result above 2^-7")
     await env.finish()
+
+    # Check the targets on the default build only
     if not targets_apply(bench.build):
         bench.log.info("the accuracy targets belong to the default build, so this build's figures are reported only")
-    assert not failures, "; ".join(failures + row_misses)
-    assert not row_misses, f"{ROW_TARGET_ONLY}: " + "; ".join(row_misses)
+        assert not failures, "; ".join(failures)
+        return
+    if engine.worst_lse_error > TARGET_LSE_ERROR:
+        failures.append(f"{name}: LSE error {log2_text(engine.worst_lse_error)} above 2^-12")
+    row_miss = f"{name}: worst row {log2_text(engine.worst_error)}, {100 * engine.share_over_target:.2f}% of rows above 2^-9"
+    missed = engine.worst_error > TARGET_ROW_ERROR
+    assert not failures, "; ".join(failures + ([row_miss] if missed else []))
+    assert not missed, f"{ROW_TARGET_ONLY}: {row_miss}"
 
 
 @cocotb.test()
-async def accuracy_d64(dut):
-    await accuracy_run(dut, 64)
+async def accuracy_d64_gaussian(dut):
+    await accuracy_run(dut, 64, "gaussian")
 
 
 @cocotb.test()
-async def accuracy_d128(dut):
-    await accuracy_run(dut, 128)
+async def accuracy_d64_outlier(dut):
+    await accuracy_run(dut, 64, "outlier")
 
 
 @cocotb.test()
-async def accuracy_d256(dut):
-    await accuracy_run(dut, 256)
+async def accuracy_d128_gaussian(dut):
+    await accuracy_run(dut, 128, "gaussian")
+
+
+@cocotb.test()
+async def accuracy_d128_outlier(dut):
+    await accuracy_run(dut, 128, "outlier")
+
+
+@cocotb.test()
+async def accuracy_d256_gaussian(dut):
+    await accuracy_run(dut, 256, "gaussian")
+
+
+@cocotb.test()
+async def accuracy_d256_outlier(dut):
+    await accuracy_run(dut, 256, "outlier")
 
 
 @pytest.mark.sim
