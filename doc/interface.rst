@@ -918,5 +918,5 @@ Utilization is the number of R beats on a port divided by the cycles from the fi
 Accuracy
 ~~~~~~~~
 
-Rounding the exact FP64 result to BF16 already exceeds a per-row relative L2 error of 2^-9 on about 1% of rows at D=128 and 5% at D=64 with Gaussian data, so no BF16 output meets the 2^-9 target on every row. The tests measure the target exactly as stated and report the worst row and the share of rows above 2^-9, and the miss is listed in the known issues. A second check bounds the engine's own error: the per-row relative L2 distance between the engine's output and the FP64 result rounded to BF16 must stay within the bound derived in Arithmetic.
+Rounding the exact FP64 result to BF16 already exceeds a per-row relative L2 error of 2^-9 on about 1% of rows at D=128 and 5% at D=64 with Gaussian data, so no BF16 output meets the 2^-9 target on every row. The tests measure the target exactly as stated and report the worst row and the share of rows above 2^-9, and the miss is listed in the known issues. They run on the default build with 1,024-token contexts at D=64, 128 and 256, with G=16 and four query tokens at positions 1,020 to 1,023 and no mask, so that every row takes all 64 tiles. Each head dimension runs on Gaussian data and on Gaussian data with one channel scaled by 6 in K and 20 in V, with 256, 192 and 128 rows per case at D=64, 128 and 256. Q, K and V are standard normal at the default score scale, well inside the domain of the LSE figure. A second check bounds the engine's own error: the per-row relative L2 distance between the engine's output and the FP64 result rounded to BF16 must stay within the bound derived in Arithmetic.
 
