@@ -323,7 +323,7 @@ Descriptor rings, q = 0..3, block at 0x100 + 0x20*q:
 Ring indices wrap at 2^SIZE. Descriptor i is at BASE + 64*i. The ring is empty when HEAD == TAIL; the host must keep at most 2^SIZE - 1 descriptors announced. BASE and SIZE may be changed only while the ring is empty.
 The engine reads descriptors ahead of dispatch, so that a ring whose turn comes has a checked descriptor ready. A ring holds at most DESC_AHEAD = 3 descriptors that are read or being read and not yet dispatched or completed, the one at HEAD included. It reads only announced descriptors (from HEAD up to TAIL, modulo the ring size), each exactly once, in ring order. It stops reading ahead while CTRL.ENABLE is clear, except for the descriptors that an abort must complete. BASE and SIZE are taken when a read is issued, so a change made while the ring is empty applies to the next descriptor read. HEAD and TAIL are compared and used modulo 2^SIZE, so a ring that is empty stays empty after a SIZE change, and its next descriptor is read at index HEAD mod 2^SIZE. Reading ahead never moves HEAD: HEAD moves by one when the descriptor at HEAD is dispatched, or completed without dispatch (rejected, aborted or unreadable), and every validation check of Validation, the generation check included, is made at dispatch. A descriptor whose read returns an error completes with tag 0 and bus error when it reaches HEAD, and the ring goes on with the next one.
 
-Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. A ring keeps its turn for WEIGHT consecutive dispatches, or until it has no dispatchable head. A descriptor completed at HEAD without dispatch (rejected, aborted or unreadable) counts as one of these dispatches. When every ring has independent attention descriptors announced (valid, with no new rows on a sequence, layer and KV head that another job has in flight), each ring's share of the dispatches stays within 5 percentage points of its weight over the sum of the weights, also with jobs of a single page.
+Weighted round-robin starts at ring 0 after reset and passes the turn to the next ring in index order that has a dispatchable head. A head is dispatchable once it has been read and checked, while its ring may dispatch (CTRL.ENABLE set, PAUSE clear, not held by a drain or by an append it must wait for) and a job-table entry and the resource it needs are free: a context for an attention job, the command engine for a copy or compress, and the walker's invalidation input for an invalidation. It stays dispatchable during the two cycles in which a descriptor read ahead is checked at HEAD and while the previous attention job is handed to its context. A ring keeps its turn for WEIGHT consecutive dispatches, or until it has no dispatchable head. A descriptor completed at HEAD without dispatch (rejected, aborted or unreadable) counts as one of these dispatches. When every ring has independent attention descriptors announced (valid, with no new rows on a sequence, layer and KV head that another job has in flight), each ring's share of the dispatches stays within 5 percentage points of its weight over the sum of the weights, also with jobs of a single page.
 
 Drain: the tail at the drain request is recorded; descriptors up to it are processed and completed (records written); then PAUSE is set, DRAINING clears and DRAINED[q] is raised. During a drain, nothing beyond the recorded tail is dispatched, although it may be read ahead. A CTRL write takes its PAUSE bit as written and its DRAIN request in the same cycle, at the clock edge that ends its APB transfer, so a dispatch at that edge or later follows the written PAUSE bit. The end of a drain clears DRAINING, sets PAUSE and raises DRAINED[q] in IRQ_STATUS at one clock edge. PAUSE stays set when a CTRL write that clears it ends at that edge or at the next one. A drain whose ring has PAUSE set, whether PAUSE was written before the drain request, with it or after it, dispatches nothing while PAUSE is set and ends only in a cycle with PAUSE clear, once every descriptor up to its recorded tail has completed. This holds also when an abort completes every descriptor up to its tail in the meantime: the drain then ends as soon as PAUSE is cleared, sets PAUSE again and raises DRAINED[q], so a descriptor announced after the abort stays held.
 

@@ -553,12 +553,17 @@ async def round_robin_turns(dut):
     for error in errors:
         env.mem.remove_error(error)
     say(bench, f"ring 0 heads {[job.label for job in skipped]}: dispatch order {''.join(map(str, order))}")
+    # Judge the runs while ring 0 still has a job, because ring 1 then keeps every turn. A head
+    # that waits for a free context is not dispatchable, so only the run lengths are fixed.
+    last = max(position for position, queue in enumerate(order) if queue == 0) if 0 in order else -1
     runs = []
-    for queue in order:
+    for queue in order[: last + 1]:
         if runs and runs[-1][0] == queue:
             runs[-1][1] += 1
         else:
             runs.append([queue, 1])
+    if not order or order[0] != 0:
+        case.problems.append(f"dispatch order {order}: expected ring 0's first job in the turn of its rejected head, ahead of ring 1")
     if any(queue == 0 and length != 1 for queue, length in runs) or any(length > SKIP_WEIGHT for _, length in runs):
         case.problems.append(f"dispatch runs {runs} with weight {SKIP_WEIGHT} on both rings, expected ring 0 to take one job per turn beside its rejected or unreadable head")
     for job in skipped[::2]:

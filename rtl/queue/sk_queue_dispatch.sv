@@ -70,12 +70,14 @@ module sk_queue_dispatch
   // the turn. Each head is checked within two cycles, which bounds the wait.
   assign hold = |(holder & checking);
 
-  // Heads that can take their resources this cycle
+  // Heads that can take their resources this cycle. Every kind waits while an attention job is
+  // handed to its context, because a grant to a command, an invalidation or a rejected head in
+  // those cycles would end the turn of a ring whose next attention head is dispatchable.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      request[q] = offer[q] && !bubble && !hold && free_valid;
+      request[q] = offer[q] && !bubble && !hold && !attention_busy && free_valid;
       unique case (head[q].kind)
-        KIND_ATTENTION: request[q] = request[q] && |ctx_open && !attention_busy;
+        KIND_ATTENTION: request[q] = request[q] && |ctx_open;
         KIND_COMMAND: request[q] = request[q] && !cmd.valid;
         KIND_INVALIDATE: request[q] = request[q] && !inval.req_valid;
         default: ;
