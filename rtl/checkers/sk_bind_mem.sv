@@ -1,7 +1,8 @@
 // Walker and fetch checker binds
 
 bind sk_bt_walker sk_bt_walker_chk #(
-    .USE_COUNT_W(sk_bt_walker_pkg::USE_COUNT_W)
+    .USE_COUNT_W(sk_bt_walker_pkg::USE_COUNT_W),
+    .SETS       (Sets)
 ) u_bt_walker_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -27,8 +28,14 @@ bind sk_bt_walker sk_bt_walker_chk #(
     .miss_valid      (u_walks.miss_valid),
     .miss_merge      (u_walks.merge),
     .free_walks      (free_walks),
+    .stage_valid     (l1_valid),
     .way_match       (way_match),
     .install         (install),
+    .install_set     (l1_set),
+    .install_way     (install_way),
+    .install_tag     (l1_tag),
+    .way_valid       (way_valid),
+    .way_seq         (way_seq),
     .apply           (apply),
     .waiting         (u_fence.waiting),
     .epoch           (epoch),

@@ -3,7 +3,12 @@
 module sk_bt_walker_chk
   import sk_pkg::*;
 #(
-    parameter int USE_COUNT_W = 8
+    parameter  int USE_COUNT_W = 8,
+    parameter  int SETS        = 64,
+    localparam int SetWidth    = (SETS > 1) ? $clog2(SETS) : 1,
+    localparam int Ways        = sk_bt_walker_pkg::WAYS,
+    localparam int WayWidth    = $clog2(Ways),
+    localparam int TagWidth    = $bits(sk_bt_walker_pkg::sk_btc_tag_t)
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -29,14 +34,20 @@ module sk_bt_walker_chk
     input logic                   miss_valid,
     input logic                   miss_merge,
     input logic [            2:0] free_walks,
+    input logic                   stage_valid,
     input logic [            3:0] way_match,
     input logic                   install,
+    input logic [   SetWidth-1:0] install_set,
+    input logic [   WayWidth-1:0] install_way,
+    input logic [   TagWidth-1:0] install_tag,
+    input logic [       Ways-1:0] way_valid       [SETS],
+    input logic [      SEQ_W-1:0] way_seq         [SETS][Ways],
     input logic                   apply,
     input logic                   waiting,
     input logic [    EPOCH_W-1:0] epoch,
-    input logic [USE_COUNT_W-1:0] in_use          [2],
-    input logic [USE_COUNT_W-1:0] added           [2],
-    input logic [USE_COUNT_W-1:0] removed         [2],
+    input logic [USE_COUNT_W-1:0] in_use          [   2],
+    input logic [USE_COUNT_W-1:0] added           [   2],
+    input logic [USE_COUNT_W-1:0] removed         [   2],
     input logic                   lookup_hit,
     input logic                   rewalk,
     input logic                   commit_stale,
@@ -97,9 +108,41 @@ module sk_bt_walker_chk
   assert property (miss_valid && !miss_merge |-> free_walks != '0)
   else $error("miss with no free walk slot");
 
+  // Judge the match only with an operation in L1. With L1 empty the way RAMs still show the words
+  // of their last read, and the bypass covers only the latest install.
   assert_single_way :
-  assert property ($onehot0(way_match))
+  assert property (stage_valid |-> $onehot0(way_match))
   else $error("lookup hit in more than one way");
+
+  // Keep a copy of the tag written into each way
+  logic [TagWidth-1:0] tag_copy  [SETS][Ways];
+  logic                duplicate;
+
+  always_ff @(posedge clk) begin
+    if (install) begin
+      tag_copy[install_set][install_way] <= install_tag;
+    end
+  end
+
+  // Find a set holding one entry twice
+  always_comb begin
+    duplicate = 1'b0;
+    for (int set = 0; set < SETS; set++) begin
+      for (int first = 0; first < Ways; first++) begin
+        for (int second = first + 1; second < Ways; second++) begin
+          if (way_valid[set][first] && way_valid[set][second] &&
+              way_seq[set][first] == way_seq[set][second] &&
+              tag_copy[set][first] == tag_copy[set][second]) begin
+            duplicate = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assert_single_copy :
+  assert property (!duplicate)
+  else $error("one set holds the same entry in two valid ways");
 
   // Fence
   assert_install_before_fence :

@@ -971,6 +971,64 @@ async def t6_walk_across_allocation(dut):
     assert 0 < merged < len(range(2, 26, 3)), "sweep did not cover both a merged and a separate walk"
 
 
+@cocotb.test()
+async def set_refilled_in_consecutive_cycles(dut):
+    """Two entries of one line installed into one set in consecutive cycles leave the way RAMs
+    showing one entry in two ways while L1 is empty. The cache holds it once, and both entries hit."""
+    entries = int(dut.BTC_ENTRIES.value)
+    if entries != 16:
+        dut._log.info("refill: two entries of one line share a set only with 4 sets, skipped at %d entries",
+                      entries)
+        return
+    bench = Bench(dut)
+    await bench.start()
+    walker = dut.u_walker
+    idle_matches = []
+
+    # Record the cycles in which the ways match twice with nothing in L1
+    def probe(cycle):
+        if not int(walker.l1_valid.value) and bin(int(walker.way_match.value)).count("1") > 1:
+            idle_matches.append((cycle, int(walker.way_match.value)))
+
+    bench.hooks.append(probe)
+
+    # Sequence 4 holds blocks 0 and 4, sequences 8, 12 and 16 block 0, all in set 0
+    owner = Key(4, 0, 0, 0, 0x10000)
+    owner_block4 = Key(4, 0, 0, 4, 0x10000)
+    bench.write_line(owner.bt_addr, 0, line_words(0, valid_mask=0b00010001, version=4))
+    others = [Key(seq, 0, 0, 0, 0x10000 * (seq // 4)) for seq in (8, 12, 16)]
+    for key in others:
+        bench.write_line(key.bt_addr, 0, line_words(0, valid_mask=0b00000001, version=key.seq))
+
+    # Install both entries of the owner, then fill the set and evict its block 0
+    answer = await lookup_and_wait(bench, bench.fetch, owner)
+    assert answer.valid and entry_page(answer.entry) == 400
+    await bench.settle()
+    for key in others:
+        answer = await lookup_and_wait(bench, bench.fetch, key)
+        assert answer.valid and entry_page(answer.entry) == 100 * key.seq
+        await bench.settle()
+    reads = len(bench.model.reads)
+    dut._log.info("refill: set 0 filled by three sequences after %d line reads", reads)
+
+    # Walk the owner's line again, so both its entries are installed back to back
+    answer = await lookup_and_wait(bench, bench.fetch, owner)
+    assert answer.valid and entry_page(answer.entry) == 400
+    await bench.settle()
+    assert len(bench.model.reads) == reads + 1, "evicted entry was not walked again"
+    dut._log.info("refill: cycles with two matching ways and L1 empty: %s", idle_matches)
+    assert idle_matches, "stimulus did not leave two ways matching with L1 empty"
+
+    # Both entries hit once each
+    hits = bench.hits
+    for key, page in [(owner, 400), (owner_block4, 404)]:
+        answer = await lookup_and_wait(bench, bench.append, key)
+        assert answer.valid and entry_page(answer.entry) == page, f"block {key.block}: wrong page"
+    await bench.settle()
+    assert bench.hits == hits + 2 and len(bench.model.reads) == reads + 1, "refilled entries did not hit"
+    dut._log.info("refill: blocks 0 and 4 hit after the refill, %d line reads in all", len(bench.model.reads))
+
+
 # Random traffic
 
 
