@@ -545,7 +545,7 @@ The encoder has 32 ``sk_compress_lane`` lanes, one per element lane, each with a
 Kill, abort and errors
 ----------------------
 
-A unit that detects an error of an attention job sends ``EV_ERROR`` with the job id. The sources in this build are the fetch (bus error on an RRESP error, invalid translation or bus error from the walker, format mismatch across a fence), the decoders (format mismatch), the store (bus error on the Q load) and the append engine (bus error, invalid translation, format mismatch). The job table keeps the first error status and marks the entry killed. While an attention entry is killed and still holds its context, the table drives ``dispatch.kill[c]`` and the store shows it as ``ctx[c].kill``. The table stops driving it at ``EV_OUTPUT_DONE`` or when a new job is granted the same context. That new job's ``dispatch.valid`` comes four cycles after its grant and the kill falls two cycles after it, so a new job never sees the old kill.
+A unit that detects an error of an attention job sends ``EV_ERROR`` with the job id. The sources in this build are the fetch (bus error on an RRESP error, invalid translation or bus error from the walker, format mismatch across a fence), the decoders (format mismatch), the store (bus error on the Q load) and the append engine (bus error, invalid translation, format mismatch). The job table keeps the first error status and marks the entry killed. While an attention entry is killed and still holds its context, the table drives ``dispatch.kill[c]`` and the store shows it as ``ctx[c].kill``. The table stops driving it at ``EV_OUTPUT_DONE`` or when a new job is granted the same context. That new job's ``dispatch.valid`` comes four cycles after its grant and the kill falls two cycles after it, so a new job never sees the old kill. An abort that reaches the table between the grant and the dispatch can still raise the new job's own kill before the store accepts the job. The store shows a kill only from the second cycle of a job, and every unit then handles it as a kill that came after the dispatch.
 
 A killed context is wound down as follows:
 

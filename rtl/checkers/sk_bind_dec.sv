@@ -50,6 +50,7 @@ bind sk_qo_store sk_qo_store_chk #(
     .dispatch_job      (dispatch.job),
     .dispatch_free     (dispatch.free),
     .dispatch_kill     (dispatch.kill),
+    .dispatch_job_kill (dispatch.job_kill),
     .ctx_state         (ctx.ctx),
     .release_valid     (ctx.release_valid),
     .release_ctx       (ctx.release_ctx),

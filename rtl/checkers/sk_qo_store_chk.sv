@@ -13,6 +13,7 @@ module sk_qo_store_chk
     input sk_job_t                dispatch_job,
     input logic    [CONTEXTS-1:0] dispatch_free,
     input logic    [CONTEXTS-1:0] dispatch_kill,
+    input logic    [    JOBS-1:0] dispatch_job_kill,
     input sk_ctx_t                ctx_state         [CONTEXTS],
     input logic                   release_valid,
     input logic    [   CTX_W-1:0] release_ctx,
@@ -82,9 +83,15 @@ module sk_qo_store_chk
   assert property (dispatch_valid |-> dispatch_free[dispatch_ctx])
   else $error("dispatch into a context that is not free");
 
+  // A job can be killed between its grant and its dispatch, so the kill seen at the dispatch must
+  // be its own. The table drops the previous job's kill at the grant.
   assert_dispatch_unkilled :
-  assert property (dispatch_valid && dispatch_ready |-> !dispatch_kill[dispatch_ctx])
-  else $error("dispatch while the context's kill is still raised");
+  assert property (dispatch_valid && dispatch_ready && dispatch_kill[dispatch_ctx] |->
+      dispatch_job_kill[dispatch_job.job])
+  else $error("dispatch while an earlier job's kill is still raised");
+
+  cover_dispatch_killed :
+  cover property (dispatch_valid && dispatch_ready && dispatch_kill[dispatch_ctx]);
 
   logic rows_legal;
   logic head_dim_legal;

@@ -20,6 +20,7 @@ module sk_qo_store_tb
     input  logic [      ADDR_W-1:0] dispatch_q_addr,
     output logic [    CONTEXTS-1:0] free,
     input  logic [    CONTEXTS-1:0] kill,
+    input  logic [        JOBS-1:0] job_kill,
     output logic [    CONTEXTS-1:0] ctx_valid,
     output logic [    CONTEXTS-1:0] ctx_q_ready,
     output logic [    CONTEXTS-1:0] ctx_kill,
@@ -107,6 +108,7 @@ module sk_qo_store_tb
   assign dispatch_bus.valid = dispatch_valid;
   assign dispatch_bus.ctx = dispatch_ctx;
   assign dispatch_bus.kill = kill;
+  assign dispatch_bus.job_kill = job_kill;
   assign dispatch_ready = dispatch_bus.ready;
   assign free = dispatch_bus.free;
 

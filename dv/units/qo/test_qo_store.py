@@ -71,6 +71,7 @@ class Bench:
             "dispatch_head_dim",
             "dispatch_q_addr",
             "kill",
+            "job_kill",
             "release_valid",
             "release_ctx",
             "append_busy",
@@ -539,6 +540,53 @@ async def released_load_finishes(dut):
     assert not bench.events, f"events {bench.events} from a killed load"
     bench.error_lines.clear()
     log(f"load of {reads} reads killed after its release stopped at {requested} of {total} lines")
+
+
+@cocotb.test()
+async def killed_at_dispatch(dut):
+    """A job whose own kill is already raised when the store accepts it, as after an abort
+    between its grant and its dispatch, shows the kill from its second cycle, issues no query
+    read and raises no event. The next job in the context loads in full."""
+    random.seed(int(os.environ.get("SK_SEED", "5")) + 9)
+    bench = Bench(dut)
+    await bench.start()
+    max_head_dim = int(dut.MAX_HEAD_DIM.value)
+    await bench.tick(2)
+    rows = 4
+    q_addr = 0x30_0000
+    total = rows * max_head_dim // 32
+
+    # Dispatch with the kill of the context and of the job raised
+    dut.kill.value = 0b01
+    dut.job_kill.value = 1 << 5
+    await bench.dispatch(0, 5, rows, max_head_dim, q_addr)
+    assert int(dut.ctx_valid.value) & 1, "killed job not shown on the context"
+    shown = []
+    for _ in range(3):
+        shown.append(int(dut.ctx_kill.value) & 1)
+        await bench.tick()
+    log(f"context kill after the dispatch, cycle by cycle: {shown}")
+    assert shown[1:] == [1, 1], "kill not shown on the context after the dispatch"
+    await bench.tick(30)
+    assert not bench.requests, f"{len(bench.requests)} query reads of a job killed at its dispatch"
+
+    # Release the context, then drop the kill as the table does at the output event
+    await bench.release(0)
+    await bench.tick(3)
+    dut.kill.value = 0
+    dut.job_kill.value = 0
+    await bench.wait_for(lambda: int(dut.free.value) & 1, "context 0 free after the killed job")
+    assert not bench.events, f"events {bench.events} from a job killed at its dispatch"
+
+    # Load the next job of the context in full
+    await bench.dispatch(0, 6, rows, max_head_dim, q_addr)
+    await bench.wait_for(lambda: int(dut.ctx_q_ready.value) & 1, "query ready of the next job")
+    lines = [address + 64 * beat for address, beats in bench.requests for beat in range(beats)]
+    assert lines == [q_addr + 64 * line for line in range(total)], "next job did not load its query in full"
+    await bench.release(0)
+    await bench.tick(4)
+    assert not bench.events, f"events {bench.events}"
+    log(f"job killed at its dispatch read nothing, the next job read all {total} lines")
 
 
 @cocotb.test()
