@@ -481,7 +481,7 @@ unit-test survivors to the top-level selection.
 Fault rows
 ----------
 
-Rows 127 to 132, 140 to 142 and 147 to 151 are not drawn. Each puts back, as a one-line change, a design fault that a case found and that was then fixed, so that a case is shown to catch it. Their operator reads ``restore fault``, and they are deliberate test bugs like the drawn rows. Each ran alone with ``python3 scripts/mutants.py run --only <id>`` and was killed by the unit test in its row, in the time in its ``seconds`` column.
+Rows 127 to 132, 140 to 142 and 147 to 153 are not drawn. Each puts back, as a one-line change, a design fault that a case found and that was then fixed, so that a case is shown to catch it. Their operator reads ``restore fault``, and they are deliberate test bugs like the drawn rows. Each ran alone with ``python3 scripts/mutants.py run --only <id>`` and was killed by the test in its row, in the time in its ``seconds`` column.
 
 .. list-table::
    :header-rows: 1
@@ -532,6 +532,12 @@ Rows 127 to 132, 140 to 142 and 147 to 151 are not drawn. Each puts back, as a o
    * - 151
      - Another ring is granted while the turn holder's next head is in its checks, so a descriptor completed at HEAD without dispatch ends its ring's turn (queue manager unit case ``turn_kept_after_rejected_head``).
      - ``test_dispatch_rules.turn_kept_after_rejected_head``
+   * - 152
+     - The append engine keeps a kill only while it runs the job, so a job killed and released while its append waits behind the other context's append still reads and writes its new rows (append unit case ``kill_while_queued``).
+     - the append unit case
+   * - 153
+     - Commands, invalidations and rejected heads are granted while an attention job is handed to its context, so a ring whose next attention head is dispatchable loses its turn (no unit case).
+     - ``test_read_ahead.round_robin_turns``
 
 
 Mutant results

@@ -553,7 +553,7 @@ A killed context is wound down as follows:
 * The decoders drop its data beats and pass ``job_end``. The tile buffers close a partial tile at the job end, the arrays run whatever they hold, and the value array drops unmatched P rows or V tiles.
 * The Q load stops after its offered read and cancels the context's reads in the control channel, so reads without an address are dropped. The score array's Q loader treats a killed context as loaded.
 * Finalize samples the kill when it accepts ``done``. A killed job skips its reads and writes, releases its context at the hand-off and sends ``EV_OUTPUT_DONE`` with success, which leaves the table's first error in place. A kill that arrives later reaches finalize through the per-job kill vector (``job_kill``, driven by the job table through ``sk_dispatch_if`` and ``sk_ctx_if``): the output writer hands over no further address, cancels the addresses it has handed to the arbiter that are not yet on AW, gives the bursts already offered all their beats, drops the rest of the job's beats, and sends ``EV_OUTPUT_DONE`` after the responses of the bursts issued.
-* The append engine stops issuing reads and writes, cancels its new-row reads that have no address yet, waits for those in flight, releases its unused translations and sends ``EV_APPEND_DONE``.
+* The append engine stops issuing reads and writes, cancels its new-row reads that have no address yet, waits for those in flight, releases its unused translations and sends ``EV_APPEND_DONE``. It keeps the kill of each context from the job's arrival, because a killed job can be released, and its kill dropped, while its append still waits behind the other context's append.
 
 The record of a killed job waits only for ``EV_OUTPUT_DONE`` and, with new rows, ``EV_APPEND_DONE``. Q load reads and walker lookups of the job can therefore still be outstanding when the record is written. The store keeps the context busy until its Q reads have returned or been dropped, and the fetch releases the late translations as they arrive.
 

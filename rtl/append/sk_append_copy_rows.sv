@@ -128,17 +128,21 @@ module sk_append_copy_rows
   assign queue_pop = queue_valid && job_state == JOB_IDLE;
 
   // Stop on error or kill
-  // A release alone does not stop the append, because the attention can finish first.
-  logic kill_seen;
+  // A release alone does not stop the append, because the attention can finish first. The kill
+  // is kept per context from the job's arrival, because a killed job can be released, and its
+  // kill dropped, while it still waits behind the other context's append.
+  logic [CONTEXTS-1:0] kill_seen;
 
-  assign killed = kill_seen || ctx_state[job_ctx].kill;
+  assign killed = kill_seen[job_ctx] || ctx_state[job_ctx].kill;
   assign stop   = job_state == JOB_RUN && (failed || killed);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || job_state == JOB_SETUP) begin
-      kill_seen <= 1'b0;
-    end else if (job_state == JOB_RUN && ctx_state[job_ctx].kill) begin
-      kill_seen <= 1'b1;
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_kill
+    always_ff @(posedge clk) begin
+      if (!rst_n || arrive[c]) begin
+        kill_seen[c] <= 1'b0;
+      end else if (ctx_state[c].kill) begin
+        kill_seen[c] <= 1'b1;
+      end
     end
   end
 

@@ -36,6 +36,7 @@ module sk_append_copy_tb
     input  logic                        new_req_ready,
     output logic [          ADDR_W-1:0] new_req_addr,
     output logic [         BEATS_W-1:0] new_req_beats,
+    output logic [        CONTEXTS-1:0] new_req_cancel,
     input  logic                        new_rsp_valid,
     output logic                        new_rsp_ready,
     input  logic [          DATA_W-1:0] new_rsp_data,
@@ -182,6 +183,7 @@ module sk_append_copy_tb
   assign new_req_valid = new_bus.req_valid;
   assign new_req_addr = new_bus.req_addr;
   assign new_req_beats = new_bus.req_beats;
+  assign new_req_cancel = new_bus.req_cancel;
   assign new_bus.req_ready = new_req_ready;
   assign new_bus.rsp_valid = new_rsp_valid;
   assign new_bus.rsp_data = new_rsp_data;

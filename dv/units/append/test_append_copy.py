@@ -24,7 +24,7 @@ from sk_model import arith, codec  # noqa: E402
 CYCLE_LIMIT = 200000
 
 EV_ERROR, EV_APPEND_DONE, EV_COPY_DONE = 0, 2, 4
-ST_SUCCESS, ST_FORMAT, ST_BUS = 0, 5, 7
+ST_SUCCESS, ST_ABORTED, ST_FORMAT, ST_BUS = 0, 1, 5, 7
 FMT_BF16, FMT_FP8, FMT_COMP = 0, 1, 2
 HEAD_DIM_CODE = {64: 0, 128: 1, 256: 2}
 PAGE_CODE = {16: 0, 32: 1, 64: 2}
@@ -265,6 +265,7 @@ class Bench:
         self.releases = []
         self.lookups = []
         self.contexts = [None, None]
+        self.released = [False, False]
         self.kill = [0, 0]
 
     async def start(self):
@@ -321,7 +322,8 @@ class Bench:
     def drive_contexts(self):
         dut = self.dut
         jobs = [job or {} for job in self.contexts]
-        dut.ctx_valid.value = pack_fields([int(job is not None) for job in self.contexts], 1)
+        valid = [int(job is not None and not released) for job, released in zip(self.contexts, self.released)]
+        dut.ctx_valid.value = pack_fields(valid, 1)
         dut.ctx_kill.value = pack_fields(self.kill, 1)
         dut.ctx_job.value = pack_fields([job.get("job", 0) for job in jobs], 3)
         dut.ctx_qpos0.value = pack_fields([job.get("qpos0", 0) for job in jobs], 32)
@@ -450,6 +452,7 @@ class Bench:
 
     async def run_job(self, ctx, job, values=None):
         self.contexts[ctx] = None
+        self.released[ctx] = False
         await self.tick(2)
         self.place_rows(job, values)
         self.contexts[ctx] = job
@@ -650,6 +653,63 @@ async def append_fence_flip(dut):
             f"flip after the first write at {offered:#x}: {len(old_lines)} lines in the old page, "
             f"then bursts {new_writes} in the new page, old translation released after its responses"
         )
+
+
+@cocotb.test()
+async def kill_while_queued(dut):
+    """A job killed while its append waits behind the other context's, and released before the
+    engine takes it, as a job aborted at its dispatch can be, cancels its first read at once,
+    translates and writes nothing and ends aborted."""
+    random.seed(int(os.environ.get("SK_SEED", "3")) + 4)
+    bench = await reset_bench(dut)
+    dim = int(dut.MAX_HEAD_DIM.value)
+
+    # Hold the engine on context 0 with slow new-row reads
+    bench.new_reads.latency = 300
+    bench.pages[(0x31, 0)] = (70, FMT_BF16)
+    bench.pages[(0x32, 0)] = (71, FMT_BF16)
+    first = dict(job=1, seq=0x31, qpos0=2, rows=8, dim=dim, page=16, new_addr=0x50_0000)
+    second = dict(job=2, seq=0x32, qpos0=2, rows=4, dim=dim, page=16, new_addr=0x60_0000)
+    await bench.run_job(0, first)
+    await bench.run_job(1, second)
+
+    # Watch the second job's read offers and its cancel
+    offers = []
+
+    async def watch_offers():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.new_req_valid.value) and int(dut.new_req_addr.value) >= second["new_addr"]:
+                offers.append((bench.cycle, (int(dut.new_req_cancel.value) >> 1) & 1))
+
+    watcher = cocotb.start_soon(watch_offers())
+
+    # Kill the second job, then release its context as the store does after the hand-off
+    await bench.tick(2)
+    bench.kill[1] = 1
+    await bench.tick(10)
+    bench.kill[1] = 0
+    bench.released[1] = True
+    log("second job killed and released while the first one's append runs")
+
+    event = await bench.wait_event(EV_APPEND_DONE, 1, limit=40000)
+    assert event[2] == ST_SUCCESS, f"first append status {event[2]}"
+    bench.check_rows(first, {0: 70})
+    event = await bench.wait_event(EV_APPEND_DONE, 2, limit=40000)
+    await bench.tick(20)
+    watcher.cancel()
+    reads = [address for address, _ in bench.new_reads.requests if address >= second["new_addr"]]
+    writes = [address for address, _ in bench.append_writes.bursts if frame(71) <= address < frame(72)]
+    log(f"killed job: status {event[2]}, {len(reads)} reads taken, offers and cancel {offers}, "
+        f"{len(writes)} writes, lookups {bench.lookups.count((0x32, 0))}")
+
+    # Allow only the read offered at the start, which the fetch channel drops once the cancel rises
+    late = [cycle for cycle, cancel in offers[1:] if not cancel]
+    assert len(reads) <= 1 and not late, f"killed job offered reads without its cancel in cycles {late}"
+    assert not writes, f"killed job wrote {len(writes)} bursts into its page"
+    assert (0x32, 0) not in bench.lookups, "killed job translated its page"
+    assert event[2] == ST_ABORTED, f"killed job ended with status {event[2]}"
+    assert int(dut.append_busy.value) == 0 and bench.held == [0, 0], "append still busy or holding translations"
 
 
 def fp8_row_values(dim, rows, inv_scale):
