@@ -1,3 +1,4 @@
+sk_reset_chk.sv
 sk_handshake_chk.sv
 sk_fifo_chk.sv
 sk_fifo_ram_chk.sv

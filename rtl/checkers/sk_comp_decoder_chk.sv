@@ -43,22 +43,19 @@ module sk_comp_decoder_chk
   localparam logic [LEVEL_WIDTH-1:0] MaxLevel = 7'd85;
   localparam logic [LEVEL_WIDTH-1:0] MaxPendingLevel = 7'd62;
 
-  // Stay quiet until the first reset, because a clock rising from X at time 0 is an edge.
-  // The flag starts from its declaration since nothing can clear it before that reset.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Judge nothing across a reset
+  logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  sk_reset_chk u_reset_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .past_valid(past_valid)
+  );
 
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !reset_seen);
+  default disable iff (!rst_n || !$sampled(past_valid));
 
   // Check handshakes
   sk_handshake_chk #(

@@ -44,22 +44,19 @@ module sk_finalize_arb_chk
   localparam int OrderSlots = 8;
   localparam int SlotWidth = $clog2(OrderSlots);
 
-  // Stay quiet until the first reset, because a clock rising from X at time 0 is an edge.
-  // The flag starts from its declaration since nothing can clear it before that reset.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Judge nothing across a reset
+  logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  sk_reset_chk u_reset_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .past_valid(past_valid)
+  );
 
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !reset_seen);
+  default disable iff (!rst_n || !$sampled(past_valid));
 
   // Client handshakes
   for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_client
@@ -249,7 +246,7 @@ module sk_finalize_arb_chk
   assert_record_aw_ready :
   assert property (disable iff (!rst_n || !$sampled(
       rst_n
-  ) || !reset_seen) record_early || client_aw_ready[RecordClient])
+  ) || !$sampled(past_valid)) record_early || client_aw_ready[RecordClient])
   else $error("record client saw AW back-pressure without offering early");
 
   // Backpressure on every client, written out because a generate loop shares one point

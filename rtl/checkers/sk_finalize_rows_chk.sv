@@ -14,22 +14,19 @@ module sk_finalize_rows_chk (
     input logic ml_rd_enable
 );
 
-  // Stay quiet until the first reset, because a clock rising from X at time 0 is an edge.
-  // The flag starts from its declaration since nothing can clear it before that reset.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Judge nothing across a reset
+  logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  sk_reset_chk u_reset_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .past_valid(past_valid)
+  );
 
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !reset_seen);
+  default disable iff (!rst_n || !$sampled(past_valid));
 
   // Both paths and the row delay line agree with the cell latencies
   assert_scale_aligned :

@@ -14,25 +14,34 @@ module sk_fp32_add_chk
     input logic  out_valid
 );
 
-  // Stay quiet until the first reset
-  // A clock rising from X at time 0 is an edge, and the random state before
-  // reset would otherwise break the assertions on it.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Judge nothing before the first reset or across one
+  logic reset_seen;
+  logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  sk_reset_chk #(
+      .DEPTH(0)
+  ) u_reset_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .past_valid(reset_seen)
+  );
+
+  sk_reset_chk #(
+      .DEPTH(LATENCY)
+  ) u_past_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .past_valid(past_valid)
+  );
 
   // Latency
   a_latency_forward :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |-> ##LATENCY out_valid);
 
+  // A reset drops the vectors in flight, so no output follows within LATENCY edges of it
   a_latency_backward :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> $past(in_valid, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      out_valid |-> past_valid && $past(in_valid, LATENCY));
 
   // Result encoding
   a_no_subnormal :

@@ -10,22 +10,19 @@ module sk_handshake_chk #(
     input logic [WIDTH-1:0] data
 );
 
-  // Stay quiet until the first reset, because a clock rising from X at time 0 is an edge.
-  // The flag starts from its declaration since nothing can clear it before that reset.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Judge nothing across a reset
+  logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  sk_reset_chk u_reset_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .past_valid(past_valid)
+  );
 
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !reset_seen);
+  default disable iff (!rst_n || !$sampled(past_valid));
 
   // Hold offer until taken
   assert_valid_held :

@@ -44,20 +44,16 @@ module sk_page_decoder_chk
   default clocking @(posedge clk);
   endclocking
 
-  // Stay quiet until the first reset
-  // A clock rising from X at time 0 is an edge, and the random state before
-  // reset would otherwise break the assertions on it.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Judge nothing across a reset
+  logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  sk_reset_chk u_reset_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .past_valid(past_valid)
+  );
 
-  default disable iff (!rst_n || !reset_seen);
+  default disable iff (!rst_n || !$sampled(past_valid));
 
   logic beat_take;
   logic elem_take;

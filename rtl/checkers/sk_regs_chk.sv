@@ -23,18 +23,23 @@ module sk_regs_chk
   default clocking @(posedge clk);
   endclocking
 
-  // Stay quiet until the first reset
-  // A clock rising from X at time 0 is an edge, and the random state before
-  // reset would otherwise break the assertions on it.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Judge nothing before the first reset or across one
+  logic reset_seen;
+  logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  sk_reset_chk #(
+      .DEPTH(0)
+  ) u_reset_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .past_valid(reset_seen)
+  );
+
+  sk_reset_chk u_past_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .past_valid(past_valid)
+  );
 
   default disable iff (!rst_n || !reset_seen);
 
@@ -88,9 +93,10 @@ module sk_regs_chk
     end
   end
 
+  // Compare only with a generation sampled out of reset
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     assert_generation_step :
-    assert property (generation[s] != $past(
+    assert property (disable iff (!rst_n || !$sampled(past_valid)) generation[s] != $past(
         generation[s]
     ) |-> generation[s] == $past(
         generation[s]

@@ -24,23 +24,19 @@ module sk_tile_fill_chk #(
 
   logic [COUNT_WIDTH-1:0] written_here;
 
-  // Stay quiet until the first reset
-  // A clock rising from X at time 0 is an edge, and the random state before
-  // reset would otherwise break the assertions on it.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Judge nothing across a reset
+  logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  sk_reset_chk u_reset_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .past_valid(past_valid)
+  );
 
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !reset_seen);
+  default disable iff (!rst_n || !$sampled(past_valid));
 
   assign written_here = write_buffer ? written_1 : written_0;
 

@@ -68,6 +68,7 @@ def simulator():
             "--assert",
             "-F",
             str(rtl / "arith" / "arith.f"),
+            str(rtl / "checkers" / "sk_reset_chk.sv"),
             "-F",
             str(rtl / "checkers" / "sk_arith_chk.f"),
         ],

@@ -857,7 +857,7 @@ def collect_sources():
     read_list(root / "arith" / "arith.f", sources)
     for unit in ("score", "softmax", "value"):
         read_list(root / unit / f"{unit}.f", sources)
-    for name in ("sk_handshake_chk.sv", "sk_fifo_chk.sv", "sk_delay_chk.sv"):
+    for name in ("sk_reset_chk.sv", "sk_handshake_chk.sv", "sk_fifo_chk.sv", "sk_delay_chk.sv"):
         sources.append(root / "checkers" / name)
     read_list(root / "checkers" / "sk_comp_chk.f", sources)
     sources.append(HERE / "sk_arrays_tb.sv")

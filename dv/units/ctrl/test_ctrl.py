@@ -140,3 +140,7 @@ def test_queue_mgr(build_dir):
 
 def test_record(build_dir):
     run(build_dir, "record_smoke")
+
+
+def test_reset(build_dir):
+    run(build_dir, "reset_smoke")

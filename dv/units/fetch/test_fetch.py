@@ -1047,8 +1047,9 @@ def fetch_sources(rtl):
     units = []
     for name in ["walker/walker.f", "fetch/fetch.f"]:
         units += [rtl / line.strip()[len("rtl/"):] for line in (rtl / name).read_text().split() if line.strip()]
-    checkers = [rtl / "checkers" / "sk_bt_walker_chk.sv", rtl / "checkers" / "sk_bt_walker_prop_chk.sv",
-                rtl / "checkers" / "sk_kv_fetch_chk.sv", rtl / "checkers" / "sk_bind_mem.sv"]
+    checkers = [rtl / "checkers" / "sk_reset_chk.sv", rtl / "checkers" / "sk_bt_walker_chk.sv",
+                rtl / "checkers" / "sk_bt_walker_prop_chk.sv", rtl / "checkers" / "sk_kv_fetch_chk.sv",
+                rtl / "checkers" / "sk_bind_mem.sv"]
     return [str(path) for path in shared + lists + units + checkers]
 
 
