@@ -696,7 +696,7 @@ Reset is synchronous and active low on the single clock. Every control register 
 
 After reset the contexts are empty, the job table is free, the walker has no valid way and its epoch and counts are zero, the rings' heads are zero and STATUS.IDLE reads 1. ``dispatch.ready`` and ``dispatch.free`` rise one cycle after reset ends, and a ring with announced descriptors requests its first read two cycles after reset ends. An APB access in the first cycle after reset is decoded normally and completes with its one wait state. m and the contribution flags are reset to minus infinity and zero, although dispatch sets them again for every job.
 
-The checkers are disabled while ``rst_n`` is low. A testbench can raise ``rst_n`` in the same time step as a rising clock edge, and the design then leaves reset on that edge. On that edge ``disable iff`` already sees ``rst_n`` high while the checked signals are still sampled in reset. The register slice checker is therefore also disabled by the sampled ``rst_n``, because its ``in_ready`` follows ``rst_n`` through logic.
+The checkers are disabled while ``rst_n`` is low. A checker that looks back across clock edges (``$past``, ``$stable``, ``|=>``) is also disabled until the edges it looks back to have sampled ``rst_n`` high, because the values sampled at the edge that applies the reset are those from before it. The condition comes from ``sk_reset_chk`` and holds for a reset of one edge as well as for a longer one. The arithmetic checkers apply it only to their properties that compare data LATENCY edges back, and they require that no output is valid within LATENCY edges of a reset. The register bank checker applies it only to the generation check, so that the APB timing of an access in the first cycle after reset is still checked. A testbench can raise ``rst_n`` in the same time step as a rising clock edge, and the design then leaves reset on that edge. On that edge ``disable iff`` already sees ``rst_n`` high while the checked signals are still sampled in reset. The register slice checker is therefore also disabled by the sampled ``rst_n``, because its ``in_ready`` follows ``rst_n`` through logic.
 
 The engine keeps no record of transactions issued before a reset. The interface specification (section Reset) gives the procedure for resetting the engine alone.
 
