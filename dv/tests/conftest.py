@@ -35,6 +35,7 @@ SMALL_BUILD_CASES = (
     "dv/tests/test_append_cases.py::test_append_cases[small-flip_during_row_writes]",
     "dv/tests/test_append_cases.py::test_append_cases[small-abort_while_writer_waits_for_translation]",
     "dv/tests/test_append_cases.py::test_append_cases[small-table_line_error_for_append]",
+    "dv/tests/test_append_cases.py::test_append_cases[small-abort_of_a_queued_append]",
     # Weighted round-robin turns
     "dv/tests/test_dispatch_rules.py::test_dispatch_rules[small-turn_kept_after_rejected_head]",
     # Random mix

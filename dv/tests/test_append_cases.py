@@ -3,10 +3,10 @@
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import FenceCheck, Migration, descriptor_arrival, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
+from helpers_ext import FenceCheck, Migration, abort_statuses, descriptor_arrival, final_check, frame_span, head_dim_for_build, poll_until, record_write, service_until, start_bench
 
 from sk_tb.axi_mem import RESP_OKAY, RESP_SLVERR, ReadPortConfig, WritePortConfig
-from sk_tb.bench import CONTROL_READ_ID, KV_READ_IDS, OUTPUT_WRITE_ID
+from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, KV_READ_IDS, OUTPUT_WRITE_ID
 from sk_tb.host import (
     DESCRIPTOR_BYTES,
     ENTRY_BYTES,
@@ -16,6 +16,8 @@ from sk_tb.host import (
     REG_ERR_TAG,
     REG_JOBS_FAILED,
     RING_CTRL_ABORT,
+    RING_CTRL_PAUSE,
+    RING_STATUS_ABORTING,
     RING_STATUS_EMPTY,
     InvalidateDescriptor,
     SlotConfig,
@@ -33,6 +35,29 @@ FENCE_WAIT = 20_000
 STOP_ROUNDS = 2
 HOLD_LIMIT = 5000
 SLOW_KV = 600
+
+# The other context's new rows come back this late, and every later control read waits behind them
+QUEUED_ROW_DELAY = 500
+SLOW_LENGTH = 40
+SLOW_START = 32
+QUEUED_ROWS = 4
+QUEUED_START = 16
+QUEUED_LENGTH = 20
+ABORT_SLACK = 16
+QUEUED_SETTLE = 1500
+
+# Held append B responses keep the engine on the slow job until after the queued job's context is released
+RESPONSE_HOLD = 400
+
+# Abort points: the bus event of the queued job, the cycles after it and whether the slow job's append B responses are held
+QUEUED_ABORTS = (
+    ("offered", 0, False),
+    ("offered", 150, False),
+    ("offered", 300, False),
+    ("offered", 0, True),
+    ("offered", 300, True),
+    ("returned", 20, True),
+)
 
 # Fixed latencies, so that every round of a sweep meets the same timing
 READS = ReadPortConfig(latency=100)
@@ -514,6 +539,181 @@ async def table_line_error_for_append(dut):
         # Run the step again with the line readable and read it back
         problems += await rerun_step(bench, seq, rows, rng, 0, start, name, slot)
     final_check(bench, problems, "table line error for an append")
+    await env.finish()
+
+
+def say(bench, text):
+    print(text, flush=True)
+    bench.log.info("%s", text)
+
+
+def query_reads(bench, job):
+    descriptor = job.descriptor
+    config = bench.host.slots[descriptor.slot]
+    return bench.reads_of(descriptor.q_addr, 2 * config.group * descriptor.qtok * config.head_dim, ids={CONTROL_READ_ID})
+
+
+def frame_traffic(bench, seq, reads):
+    found = []
+    for entry in seq.entries:
+        start, end = frame_span(bench, entry.page)
+        if reads:
+            found += [txn for txn in bench.reads_of(start, end - start, ids=KV_READ_IDS) if txn not in found]
+        else:
+            found += [txn for txn in bench.writes_of(start, end - start) if txn not in found]
+    return found
+
+
+def queued_job_traffic(bench, job, seq, until):
+    """Reads and writes of the queued job from its doorbell to cycle until, as data reads, other reads and writes."""
+    lines = bench.reads_of(seq.bt_addr, seq.max_blocks * ENTRY_BYTES, ids={CONTROL_READ_ID})
+    data = new_row_reads(bench, job) + frame_traffic(bench, seq, reads=True)
+    others = query_reads(bench, job) + lines
+    writes = frame_traffic(bench, seq, reads=False) + job_writes(bench, job)
+
+    def window(txns):
+        return [txn for txn in txns if job.submitted <= txn.issue_cycle and txn.valid_cycle <= until]
+
+    return window(data), window(others), window(writes)
+
+
+class QueuedAppendRound:
+    """An appending job on ring 1 dispatched while the append of the job on ring 0 waits for slow new rows, then aborted."""
+
+    def __init__(self, bench, config, number, point, offset, hold):
+        self.bench = bench
+        self.env = bench.env
+        self.config = config
+        self.name = f"round {number}"
+        self.point = point
+        self.offset = offset
+        self.hold = hold
+        self.problems = []
+        self.slow_seq = bench.host.new_sequence(140 + 2 * number, config)
+        self.queued_seq = bench.host.new_sequence(141 + 2 * number, config)
+        self.slow_job = None
+        self.slow_first = None
+        self.queued_job = None
+        self.queued_rows = None
+        self.edge = None
+
+    def slow_append_open(self):
+        """True while the slow job's append can still hold the engine at the abort edge."""
+        reads = new_row_reads(self.bench, self.slow_job)
+        writes = self.bench.append_writes(self.slow_seq, self.slow_first, NEW_ROWS)
+        if not reads or any(txn.done_cycle is None or txn.done_cycle > self.edge for txn in reads):
+            return True
+        return not writes or any(txn.done_cycle is None or txn.done_cycle > self.edge for txn in writes)
+
+    async def run(self, rng):
+        bench, env = self.bench, self.env
+        bench.host.fill_random(self.slow_seq, SLOW_LENGTH, rng)
+        bench.host.fill_random(self.queued_seq, QUEUED_LENGTH, rng)
+
+        # Announce the queued job on a paused ring, so that its descriptor is read before any slow read
+        await bench.host.set_ring_control(1, RING_CTRL_PAUSE)
+        self.queued_rows = step_rows(bench, self.queued_seq, QUEUED_ROWS, rng)
+        descriptor = step_job(bench, self.queued_seq, self.queued_rows, rng, start=QUEUED_START)
+        self.queued_job = await bench.submit(1, descriptor, label=f"{self.name}: queued append of sequence {self.queued_seq.sequence}")
+        await poll_until(bench, lambda: any(txn.done_cycle is not None for txn in bench.reads_of(bench.host.rings[1] + DESCRIPTOR_BYTES * self.queued_job.index, DESCRIPTOR_BYTES, ids={CONTROL_READ_ID})), every=1, what=f"the descriptor read of {self.queued_job.label}")
+
+        # Start the slow job with its new-row reads delayed
+        self.slow_first = self.slow_seq.length
+        rows = step_rows(bench, self.slow_seq, NEW_ROWS, rng)
+        descriptor = step_job(bench, self.slow_seq, rows, rng, start=SLOW_START)
+        delay = env.mem.add_delay(descriptor.new_addr, 4 * NEW_ROWS * self.config.head_dim, QUEUED_ROW_DELAY, write=False)
+        if self.hold:
+            env.mem.hold_writes({APPEND_WRITE_ID}, data=False, responses=True)
+        self.slow_job = await bench.submit(0, descriptor, label=f"{self.name}: slow append of sequence {self.slow_seq.sequence}")
+        bench.host.record_append(self.slow_seq, *rows)
+        await poll_until(bench, lambda: new_row_reads(bench, self.slow_job), every=1, what=f"the new-row reads of {self.slow_job.label}")
+
+        # Let the queued job dispatch while the slow job's append waits
+        await bench.host.set_ring_control(1, 0)
+        await poll_until(bench, lambda: query_reads(bench, self.queued_job), every=1, what=f"the Q read of {self.queued_job.label}")
+        if self.point == "returned":
+            await poll_until(bench, lambda: all(txn.done_cycle is not None for txn in query_reads(bench, self.queued_job)), every=1, what=f"the Q data of {self.queued_job.label}")
+        mark = env.cycle
+        if self.offset:
+            await env.cycles(self.offset)
+
+        # Abort ring 1 and state the outcome before any record is taken
+        await bench.host.set_ring_control(1, RING_CTRL_ABORT)
+        self.edge = env.cycle
+        _, since = abort_statuses(bench, self.queued_job, self.edge)
+        self.queued_job.result = bench.engine.after_abort(self.queued_job.result, since)
+        early = [txn for txn in new_row_reads(bench, self.queued_job) if txn.valid_cycle <= self.edge]
+        say(bench, f"{self.name}: ring 1 aborted at edge {self.edge}, {self.edge - mark} cycles after the queued job's Q read was {self.point}, with {len(early)} of its new-row reads offered")
+        if since is not None:
+            self.problems.append(f"{self.queued_job.label}: every write answered {since} edges before the abort, so the case was not produced")
+        if not self.slow_append_open():
+            self.problems.append(f"{self.slow_job.label}: append finished by the abort at edge {self.edge}, so the case was not produced")
+
+        # Let the held responses go, then collect both records
+        if self.hold:
+            await poll_until(bench, lambda: all(txn.done_cycle is not None for txn in new_row_reads(bench, self.slow_job)), every=4, what=f"the new rows of {self.slow_job.label}")
+            await env.cycles(RESPONSE_HOLD)
+            env.mem.release_writes()
+        await bench.wait(jobs=[self.slow_job, self.queued_job])
+        env.mem.delays.remove(delay)
+        await env.cycles(QUEUED_SETTLE)
+        await bench.collect()
+        self.check()
+        status = await bench.host.ring_status(1)
+        if status & RING_STATUS_ABORTING or not status & RING_STATUS_EMPTY:
+            self.problems.append(f"{self.name}: ring 1 STATUS 0x{status:x} after the abort")
+
+        # Run the aborted step again on the same ring
+        self.problems += await rerun_step(bench, self.queued_seq, self.queued_rows, rng, 1, QUEUED_START, f"the abort in {self.name}")
+
+    def check(self):
+        bench, job = self.bench, self.queued_job
+        if job.record.status != Status.ABORTED:
+            self.problems.append(f"{job.label}: {job.record.status_name}, expected ABORTED")
+        if self.slow_job.record.status != Status.SUCCESS:
+            self.problems.append(f"{self.slow_job.label}: {self.slow_job.record.status_name}")
+
+        # Nothing new after the abort window
+        data, others, writes = queued_job_traffic(bench, job, self.queued_seq, bench.env.cycle)
+        limit = self.edge + ABORT_SLACK
+        for kind, txns in (("reads", data + others), ("writes", writes)):
+            late = [txn for txn in txns if txn.valid_cycle > limit]
+            if late:
+                self.problems.append(f"{job.label} offered {len(late)} {kind} more than {ABORT_SLACK} cycles after the abort at edge {self.edge}, first {late[0]} (valid at {late[0].valid_cycle})")
+
+        # The record waits for the data reads and writes that were issued
+        record = record_write(bench, job)
+        open_ones = [txn for txn in data + writes if txn.done_cycle is None or txn.done_cycle >= record.issue_cycle]
+        if open_ones:
+            self.problems.append(f"{job.label}: record issued at cycle {record.issue_cycle} before {open_ones[0]} ended")
+        say(
+            bench,
+            f"{self.name}: queued job {job.record.status_name.lower()}, record at cycle {record.issue_cycle}, "
+            f"{len(new_row_reads(bench, job))} new-row reads and {len(writes)} writes into its frames and buffers, "
+            f"slow job {self.slow_job.record.status_name.lower()}",
+        )
+
+
+@cocotb.test()
+async def abort_of_a_queued_append(dut):
+    """An appending job waits for the append engine behind the other context's slow new rows and its ring is aborted."""
+    env, bench, config = await start_append_bench(dut)
+    rng = np.random.default_rng(304)
+    problems = []
+    rounds = []
+
+    # Sweep the abort across the wait
+    for number, (point, offset, hold) in enumerate(QUEUED_ABORTS):
+        trial = QueuedAppendRound(bench, config, number, point, offset, hold)
+        await trial.run(rng)
+        problems += trial.problems
+        rounds.append(trial)
+
+    # Read every slow sequence back
+    readers = [await bench.submit(0, bench.attention(trial.slow_seq, 0, rng, qtok=2, start=0, end=trial.slow_seq.length, qpos0=trial.slow_seq.length - 2), label=f"read back sequence {trial.slow_seq.sequence}") for trial in rounds]
+    await bench.wait(jobs=readers)
+    say(bench, f"{len(rounds)} aborts of a queued append done, {len(problems)} problems")
+    final_check(bench, problems, "abort of a queued append")
     await env.finish()
 
 
