@@ -534,7 +534,7 @@ Rows 127 to 132, 140 to 142 and 147 to 153 are not drawn. Each puts back, as a o
      - ``test_dispatch_rules.turn_kept_after_rejected_head``
    * - 152
      - The append engine keeps a kill only while it runs the job, so a job killed and released while its append waits behind the other context's append still reads and writes its new rows (append unit case ``kill_while_queued``).
-     - the append unit case
+     - ``test_append_cases.abort_of_a_queued_append``
    * - 153
      - Commands, invalidations and rejected heads are granted while an attention job is handed to its context, so a ring whose next attention head is dispatchable loses its turn (no unit case).
      - ``test_read_ahead.round_robin_turns``
