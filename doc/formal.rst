@@ -543,90 +543,108 @@ Rows 127 to 132, 140 to 142 and 147 to 153 are not drawn. Each puts back, as a o
 Mutant results
 --------------
 
-The table holds 100 rows, and every row ran on the RTL and tests of ``f9fb424`` on
-2026-12-21 from 13:20 to 14:41 UTC: 94 rows are killed, 6 are proved equivalent and none
-survives. The command was ``python3 scripts/mutants.py run --jobs 2 --top --timeout 1800``,
-which is ``make mutants MUTANT_BUDGET= MUTANT_JOBS=2`` with the limit per mutant raised from
-900 s to 1,800 s, because the machine was shared with unit synthesis, a layout, the
-regression and the sweep (load average 8 to 20). No row reached the limit. The 94 killed
-rows failed the test cited in their row. The other 6 passed it, and they are the rows whose
-cited equivalence proofs passed, so none of them went on to the top-level selection. The run took 8,624 s of test time in all against 10,263 s
-recorded before. The ``seconds`` column of ``dv/mutants/mutants.csv`` keeps the earlier
-times, because CI picks its rows by them, and the times of this loaded run would have cut
-the CI share from 26 rows to 15. The status of every row is the one this run gave.
+The table holds 123 rows, 110 drawn and 13 fault rows. Every row ran on the RTL and tests
+of ``192ac4d`` from 2026-12-22 23:32 to 2026-12-23 00:12 UTC, with
+``python3 scripts/mutants.py run --jobs 2 --top --unit <unit>`` for each unit in turn and
+``SK_BUILD_JOBS=1``. Without ``--unit`` this is ``make mutants MUTANT_BUDGET= MUTANT_JOBS=2``.
+The run was split by unit so that each unit's results were written as it ended, and every
+call passed. 116 rows are killed, 7 are proved equivalent, none survives and none is
+waived. Each killed row failed the test cited in its row. The 7 proved rows passed their
+tests, and their cited proofs passed. Row 80, whose proof holds only under a condition,
+also ran the top-level selection and survived it.
+
+The CI share then ran on the same RTL and tests from 00:15 to 00:23 UTC with
+``python3 scripts/mutants.py run --jobs 2 --budget 300``, which is ``make mutants
+MUTANT_JOBS=2``. It took the 30 rows that were quickest in the run above, and all 30 were
+killed. All 7 cited proofs passed. The ``seconds`` column holds the time of each row's last
+run.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Rows
+     - Drawn rows
+     - Fault rows
      - Killed
      - Equivalent
      - Survived
    * - append
-     - 8
-     - 8
+     - 10
+     - 1
+     - 11
      - 0
      - 0
    * - arith
      - 9
+     - 0
      - 7
      - 2
      - 0
    * - decoder
+     - 10
+     - 0
      - 8
-     - 6
      - 2
      - 0
    * - fetch
-     - 8
-     - 7
+     - 11
+     - 1
+     - 11
      - 1
      - 0
    * - finalize
-     - 8
-     - 8
+     - 10
+     - 4
+     - 14
      - 0
      - 0
    * - qo
      - 8
-     - 8
+     - 2
+     - 10
      - 0
      - 0
    * - queue
-     - 8
-     - 8
-     - 0
+     - 9
+     - 4
+     - 12
+     - 1
      - 0
    * - regs
      - 9
-     - 8
+     - 1
+     - 9
      - 1
      - 0
    * - score
      - 10
+     - 0
      - 10
      - 0
      - 0
    * - softmax
      - 8
+     - 0
      - 8
      - 0
      - 0
    * - value
      - 8
+     - 0
      - 8
      - 0
      - 0
    * - walker
      - 8
+     - 0
      - 8
      - 0
      - 0
    * - all
-     - 100
-     - 94
-     - 6
+     - 110
+     - 13
+     - 116
+     - 7
      - 0
 
 The arithmetic cells hold a single control row (126), because the only other control
@@ -636,51 +654,77 @@ out of range and do not build (rows 124 and 127, pruned).
 Top-level selection
 ~~~~~~~~~~~~~~~~~~~
 
-The top-level selection ran on 2026-12-21 through
-``python3 scripts/mutants.py run --top`` on the RTL of ``93fceef`` with the script of
-``24aa8d2``, one compile job per build (``SK_BUILD_JOBS=1``), two rows at a time, on a
-machine loaded to about 20 on 8 cores. It ran on the four rows whose proofs held only
-under conditions and on row 123, each against the unit test that it had survived. Each
-time includes the ``sk_top`` build of the small build from the mutated copy.
+A row that survives its unit test runs seeds 1 and 2 of ``test_mix`` on the small build,
+unless its proof holds without conditions. The rows below reached the selection, each
+against the unit test that it had survived, two rows at a time with one compile job per
+build (``SK_BUILD_JOBS=1``). Each time includes the ``sk_top`` build from the mutated copy.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
+     - RTL
      - Unit test survived
      - Seeds 1 and 2 of ``test_mix``, small build
      - Time
    * - 80
+     - ``192ac4d``
      - ``test_fetch[bursts3]``
      - survived
-     - 855 s
+     - 228 s
+   * - 15
+     - ``07b651e``
+     - ``test_queue_mgr``
+     - survived
+     - 248 s
+   * - 18
+     - ``07b651e``
+     - ``test_append_copy[d64]``
+     - survived
+     - 245 s
+   * - 20
+     - ``07b651e``
+     - ``test_page_decoder[d64]``
+     - survived
+     - 234 s
+   * - 29
+     - ``07b651e``
+     - ``test_fetch[bursts3]``
+     - did not build
+     - 20 s
    * - 90
+     - ``93fceef``
      - ``test_arrays[l64_d64-random_jobs]``
      - survived
      - 837 s
    * - 94
+     - ``93fceef``
      - ``test_qo_store[l64_d64]`` without ``read_valid_in_reset``
      - survived
      - 827 s
    * - 119
+     - ``93fceef``
      - ``test_arrays[l64_d64-random_jobs]``
      - survived
      - 877 s
    * - 123
+     - ``93fceef``
      - ``test_arrays[l64_d64-random_jobs]``
      - survived
      - 845 s
 
-The first attempt on the same rows stopped on ``-Wall`` warnings in every ``sk_top``
-build, because the mutated copy had no lint waivers beside its RTL, and the script counted
-a selection that did not build as survived. Both are fixed in ``24aa8d2``, so no earlier
-run of the selection had tested anything. The five mutants survive the random mix because their
-effect does not reach the ports of their units, as described below.
+Row 29 builds in the fetch unit bench, but ``sk_top`` stops on ``UNUSEDSIGNAL`` for bit 1
+of ``control_req_ready``, because the mutant leaves that bit unread and ``-Wall`` makes the
+warning an error. The selection therefore did not test it. It stays in the table because
+its unit test builds, and a unit case now kills it. Row 15 is proved equivalent. Rows 18
+and 20 change a port of their unit, ``append_busy`` early and ``beat_ready`` during reset,
+which the random mix does not observe in its results. Rows 90, 94, 119 and 123 change no
+port of their units, as described below. Unit cases kill all six.
 
 Killing tests
 ~~~~~~~~~~~~~
 
-These killing tests were added for survivors of earlier runs:
+These tests kill rows that survived an earlier run:
 
 .. list-table::
    :header-rows: 1
@@ -688,6 +732,15 @@ These killing tests were added for survivors of earlier runs:
    * - Row
      - Test case
      - Fault it finds
+   * - 18
+     - ``check_fence`` of the bench in ``dv/units/append/test_append_copy.py``, in every case
+     - ``append_busy`` falls while the append of its context is still in flight.
+   * - 20
+     - ``no_transfer_in_reset`` in ``dv/units/decoder/test_page_decoder_reset.py``
+     - ``beat_ready`` is high during reset.
+   * - 29
+     - ``line_and_query_reads`` in ``dv/units/fetch/test_fetch.py``
+     - Block-table line reads see the ready of the query client.
    * - 54
      - ``l512_d256`` build of ``test_qo_store``
      - Only that build runs contexts of different head dimensions.
@@ -741,6 +794,10 @@ The proved rows and their proofs are listed below. None is waived.
    * - 1
      - ``dv/mutants/route_error_reset.ys``
      - The reset value of ``route_error`` is never read.
+   * - 15
+     - ``dv/mutants/ctx_held_reset.ys``
+     - The reset value of ``ctx_held`` is never read, because the job table reads it only
+       for an entry in use, and the allocation that sets ``in_use`` also writes it.
    * - 36
      - ``dv/mutants/event_loop_bound.eqy``
      - The extra loop pass only reads and writes outside the counter array.

@@ -267,6 +267,10 @@ class Bench:
         self.contexts = [None, None]
         self.released = [False, False]
         self.kill = [0, 0]
+        self.driven = [False, False]
+        self.fence = [None, None]
+        self.fell = [None, None]
+        self.fenced_cycles = 0
 
     async def start(self):
         dut = self.dut
@@ -336,6 +340,35 @@ class Bench:
         dut.ctx_new_addr.value = pack_fields([job.get("new_addr", 0) for job in jobs], 64)
         dut.ctx_seq.value = pack_fields([job.get("seq", 0) for job in jobs], 16)
 
+        # Expect busy from each rising valid with new rows
+        for ctx, job in enumerate(self.contexts):
+            if job is not None and not self.driven[ctx] and job.get("rows", 0):
+                # Stop checking a context that takes a second job before its first append ends.
+                # Dispatch never does that, and one completion clears the level for both.
+                self.fence[ctx] = job["job"] if self.fence[ctx] is None else None
+                self.fell[ctx] = None
+            self.driven[ctx] = job is not None
+
+    def check_fence(self):
+        """Every context with an append in flight shows append_busy until its EV_APPEND_DONE."""
+        dut = self.dut
+        busy = int(dut.append_busy.value)
+        done = int(dut.ev_valid.value) and int(dut.ev_kind.value) == EV_APPEND_DONE
+        for ctx, job in enumerate(self.fence):
+            if job is None:
+                continue
+            if done and int(dut.ev_job.value) == job:
+                self.fence[ctx] = None
+                continue
+
+            # Allow the level to fall a cycle early, because the event merge registers the event once more
+            assert self.fell[ctx] is None, (
+                f"cycle {self.cycle}: context {ctx} idle since cycle {self.fell[ctx]} before the append of job {job} ended"
+            )
+            if not (busy >> ctx) & 1:
+                self.fell[ctx] = self.cycle
+            self.fenced_cycles += 1
+
     def service_xlat(self):
         dut = self.dut
         ready = int(random.random() < 0.7)
@@ -370,6 +403,7 @@ class Bench:
             self.append_writes.service(self.cycle)
             self.copy_writes.service(self.cycle)
             self.service_xlat()
+            self.check_fence()
             self.drive_contexts()
             if int(dut.ev_valid.value):
                 self.events.append(
@@ -570,6 +604,7 @@ async def append_and_copy(dut):
         written = sum(beats for _, beats in bench.copy_writes.bursts)
         assert written == k_lines + v_lines, f"copy wrote {written} lines"
         log(f"copy of {k_lines} K and {v_lines} V lines in bursts {bench.copy_writes.bursts}")
+    log(f"append_busy held up to each completion over {bench.fenced_cycles} cycles of appends in flight")
 
 
 @cocotb.test()

@@ -51,6 +51,14 @@ module sk_kv_fetch_tb
     output logic [           DATA_W-1:0] desc_rsp_data,
     output logic                         desc_rsp_last,
     output logic                         desc_rsp_error,
+    input  logic                         line_req_valid,
+    output logic                         line_req_ready,
+    input  logic [           ADDR_W-1:0] line_req_addr,
+    input  logic [          BEATS_W-1:0] line_req_beats,
+    output logic                         line_rsp_valid,
+    input  logic                         line_rsp_ready,
+    output logic [           DATA_W-1:0] line_rsp_data,
+    output logic                         line_rsp_last,
     input  logic                         q_req_valid,
     output logic                         q_req_ready,
     input  logic [           ADDR_W-1:0] q_req_addr,
@@ -166,7 +174,7 @@ module sk_kv_fetch_tb
   assign axi_r1.rvalid = r1_rvalid;
   assign r1_rready = axi_r1.rready;
 
-  // Descriptor reads stand for every control client
+  // Descriptor and line reads
   assign desc_rd.req_valid = desc_req_valid;
   assign desc_req_ready = desc_rd.req_ready;
   assign desc_rd.req_addr = desc_req_addr;
@@ -178,12 +186,16 @@ module sk_kv_fetch_tb
   assign desc_rsp_data = desc_rd.rsp_data;
   assign desc_rsp_last = desc_rd.rsp_last;
   assign desc_rsp_error = desc_rd.rsp_error;
-  assign line_rd.req_valid = 1'b0;
-  assign line_rd.req_addr = '0;
-  assign line_rd.req_beats = '0;
+  assign line_rd.req_valid = line_req_valid;
+  assign line_req_ready = line_rd.req_ready;
+  assign line_rd.req_addr = line_req_addr;
+  assign line_rd.req_beats = line_req_beats;
   assign line_rd.req_ctx = '0;
   assign line_rd.req_cancel = '0;
-  assign line_rd.rsp_ready = 1'b1;
+  assign line_rsp_valid = line_rd.rsp_valid;
+  assign line_rd.rsp_ready = line_rsp_ready;
+  assign line_rsp_data = line_rd.rsp_data;
+  assign line_rsp_last = line_rd.rsp_last;
 
   // Query reads share the control arbiter with the descriptor reads
   assign q_rd.req_valid = q_req_valid;

@@ -318,6 +318,7 @@ class Bench:
                      "r0_arready", "r0_rvalid", "r0_rid", "r0_rdata", "r0_rresp", "r0_rlast",
                      "r1_arready", "r1_rvalid", "r1_rid", "r1_rdata", "r1_rresp", "r1_rlast",
                      "desc_req_valid", "desc_req_addr", "desc_req_beats", "desc_rsp_ready",
+                     "line_req_valid", "line_req_addr", "line_req_beats", "line_rsp_ready",
                      "copy_req_valid", "copy_req_addr", "copy_req_beats", "copy_rsp_ready",
                      "q_req_valid", "q_req_addr", "q_req_beats", "q_req_ctx", "q_req_cancel", "q_rsp_ready",
                      "xlat_req_ready", "xlat_rsp_valid", "xlat_rsp_entry", "xlat_rsp_epoch",
@@ -535,10 +536,37 @@ async def query_and_descriptor_reads(dut):
         "desc": [(0x24_0000 + 0x1000 * i + 64 * bench.rng.randrange(4), bench.rng.randint(1, 16)) for i in range(6)],
         "q": [(0x28_0000 + 0x1000 * i, bench.rng.randint(1, 64)) for i in range(6)],
     }
+    received = await offer_control_reads(bench, job, issued)
+    dut._log.info("control reads: %d descriptor beats, %d query beats", len(received["desc"]), len(received["q"]))
+
+
+@cocotb.test()
+async def line_and_query_reads(dut):
+    """Block-table line reads offered together with descriptor and query reads each return
+    their own beats in order, while a KV job runs."""
+    bench = Bench(dut, seed=37)
+    await bench.start()
+    job = Job(ctx=0, job=2, start=0, end=48, head_dim=64, page_tokens=16, pages={})
+    job.pages = random_pages(bench.rng, job.blocks())
+    bench.dispatch(job)
+    issued = {
+        "desc": [(0x24_0000 + 0x1000 * i, bench.rng.randint(1, 8)) for i in range(4)],
+        "line": [(0x2C_0000 + 0x1000 * i + 64 * bench.rng.randrange(8), bench.rng.randint(1, 4)) for i in range(8)],
+        "q": [(0x28_0000 + 0x1000 * i, bench.rng.randint(1, 64)) for i in range(4)],
+    }
+    received = await offer_control_reads(bench, job, issued)
+    dut._log.info("control reads: %d descriptor, %d line and %d query beats",
+                  len(received["desc"]), len(received["line"]), len(received["q"]))
+
+
+async def offer_control_reads(bench, job, issued):
+    """Offer each control client's reads every cycle, check every client's beats and the K plane,
+    and return the beats received by client."""
+    dut = bench.dut
     queues = {name: list(requests) for name, requests in issued.items()}
     received = {name: [] for name in issued}
 
-    # Offer both clients every cycle until every beat is back
+    # Offer every client each cycle until every beat is back
     for _ in range(12000):
         await bench.step()
         for name in issued:
@@ -565,7 +593,7 @@ async def query_and_descriptor_reads(dut):
             expected += [(beat_pattern(address + 64 * i), int(i == beats - 1)) for i in range(beats)]
         assert received[name] == expected, f"{name} reads: {len(received[name])} of {len(expected)} beats, or out of order"
     compare(bench.sink_k.beats, job.expected(0), "K")
-    dut._log.info("control reads: %d descriptor beats, %d query beats", len(received["desc"]), len(received["q"]))
+    return received
 
 
 @cocotb.test()
