@@ -612,6 +612,10 @@ A register read that ends at edge R returns the state of one of its two access-p
      - ``abort_with_every_output_issued``, ``abort_just_before_last_response``, ``abort_swept_after_last_response``, ``abort_swept_after_last_append_response``
      - ``test_abort_cases.py``
      - The same rule with random write timing, for output, LSE and append writes.
+   * - \
+     - ``abort_between_grant_and_dispatch``
+     - ``test_abort_cases.py``
+     - An idle engine with fixed 4-cycle memory runs one job (D=64, G=2, P=16) on ring 0, and the ABORT write of ring 0 ends 4 to 24 edges after the TAIL write, so that it meets the job before its grant, between the grant and its dispatch into the output store, and after that. The job must complete once with a status the rule allows, offer no read or write more than 16 edges after the abort, and a job on each context after it must match the model.
    * - HEAD: the oldest descriptor not yet dispatched or completed. Reading ahead never moves it, and it moves by one at dispatch or at a completion without dispatch (Registers, descriptor rings)
      - ``head_at_each_step``
      - ``test_dispatch_rules.py``
@@ -1097,7 +1101,7 @@ The table gives the last ``make sweep`` result of every point. A point passes wh
 
 ``make sweep SWEEP_SIM_JOBS=2`` ran on f9fb424 from 13:22 to 14:42 UTC and passed all ten points in 4,757 s, each point's build included, on an 8-core machine shared with unit synthesis, a layout, the regression and the mutant run (load average 8 to 20). A point took 444 s (LANES=64) to 1,395 s (MAX_HEAD_DIM=128) of wall time. The run before it, on 22af40f, took 62 minutes and also passed every point.
 
-The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs sixteen top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
+The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs twenty-two top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
 
 Smallest-build runs
 ~~~~~~~~~~~~~~~~~~~
@@ -1212,6 +1216,9 @@ Some bins are too narrow in time for the functional tests and the mix to reach b
    * - ``test_block_table_cache.py`` ``fill_cut_by_invalidation``
      - an invalidation that clears a fill in progress, a walk answered stale, an epoch flip with translations held
      - A cold job walks a full line while a second job waits for hits on another line. The descriptor of an invalidation of the cold sequence is held until 0 to 14 cycles after the line returns, in steps of 2. The fence of every invalidation is checked on the bus log.
+   * - ``test_block_table_cache.py`` ``reinstall_into_a_full_set``
+     - two installs into one full set in consecutive cycles (smallest build)
+     - The table line of sequence 5 holds valid entries for blocks 0 and 4, which share a set when the cache has four sets. Sequences 69, 133 and 197, whose block 0 maps to the same set, run one job each and evict block 0 of sequence 5, and a job on that block then reads the line again. Single-block jobs then look up both blocks and the other sequences. BTC_HITS, BTC_MISSES and the line reads of every step must match the placement rule of the interface specification. On the default build the two blocks fall into different sets, and the case checks the counts alone.
    * - ``test_queue_control.py`` ``pause_and_drain_with_bursts_in_flight``
      - pause and drain of a ring with jobs queued, running and holding bursts
      - A 300-token job and two more are queued on ring 1, and PAUSE, then DRAIN, is written once a KV burst of the ring's sequence is in flight. HEAD must stay put while the ring is paused, and every job announced before the drain must have its record before DRAINED is raised.

@@ -27,10 +27,18 @@ SMALL_BUILD_CASES = (
     "dv/tests/test_invalidation.py::test_invalidation[small-invalidations_under_load]",
     "dv/tests/test_invalidation.py::test_invalidation[small-migrations_with_held_translations]",
     "dv/tests/test_feature_cases.py::test_feature_cases[small-block_table_cache_ways_and_entries]",
+    "dv/tests/test_block_table_cache.py::test_block_table_cache[small-reinstall_into_a_full_set]",
     # LANES=64
     "dv/tests/test_attention_smoke.py::test_attention_smoke[small-decode_and_masked_rows]",
     "dv/tests/test_decode.py::test_decode[small-decode_groups_dims_pages]",
     "dv/tests/test_formats.py::test_formats[small-compressed_decode]",
+    # Resets of one cycle
+    "dv/tests/test_registers.py::test_registers[small-one_cycle_reset_after_commit]",
+    "dv/tests/test_registers.py::test_registers[small-access_in_first_cycle_after_one_cycle_reset]",
+    "dv/tests/test_memory.py::test_memory[small-doorbell_in_first_cycle_after_one_cycle_reset]",
+    "dv/tests/test_memory.py::test_memory[small-clock_edge_release_after_one_cycle]",
+    # Abort between grant and dispatch
+    "dv/tests/test_abort_cases.py::test_abort_cases[small-abort_between_grant_and_dispatch]",
     # Append corners
     "dv/tests/test_append_cases.py::test_append_cases[small-flip_during_row_writes]",
     "dv/tests/test_append_cases.py::test_append_cases[small-abort_while_writer_waits_for_translation]",

@@ -3,22 +3,27 @@
 import cocotb
 import numpy as np
 import pytest
-from helpers_ext import final_check, frame_span, head_dim_for_build, poll_until, record_write, start_bench
+from helpers_ext import abort_statuses, final_check, frame_span, head_dim_for_build, poll_until, record_write, start_bench
+from test_dispatch_rules import write_at
 
 from sk_tb.axi_mem import ReadPortConfig, WritePortConfig
-from sk_tb.bench import APPEND_WRITE_ID, OUTPUT_WRITE_ID, RECORD_WRITE_ID
+from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, KV_READ_IDS, OUTPUT_WRITE_ID, RECORD_WRITE_ID
 from sk_tb.host import (
+    ENTRY_BYTES,
     LINE_BYTES,
     REG_CRING_TAIL,
+    RING_CTRL,
     RING_CTRL_ABORT,
     RING_STATUS_ABORTING,
     RING_STATUS_EMPTY,
+    RING_TAIL,
     InvalidateDescriptor,
     SlotConfig,
     Status,
+    ring_register,
     to_bf16_bits,
 )
-from sk_tb.runner import run_cocotb, sim_cases
+from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 # Cycles the engine may take to act on an abort it has taken
 STOP_SLACK = 64
@@ -39,6 +44,14 @@ ISSUE_CYCLES = 20_000
 CRING_LOG2 = 2
 
 READS = ReadPortConfig(latency=40, latency_jitter=24, arready_stall=0.05, rvalid_gap=0.05)
+
+# Abort against the grant: fixed 4-cycle memory, and the ABORT transfer ending 4 to 24 edges after the TAIL transfer
+FIXED_READS = ReadPortConfig(latency=4)
+FIXED_WRITES = WritePortConfig(b_latency=4)
+GRANT_OFFSETS = range(4, 25)
+ABORT_WINDOW = 16
+GRANT_TOKENS = 32
+LEAD_EDGES = 8
 
 # W stalls stretch the output bursts of the subject over several hundred cycles
 WRITES = WritePortConfig(awready_stall=0.05, wready_stall=0.3, b_latency=8, b_latency_jitter=16, bvalid_gap=0.05)
@@ -435,6 +448,85 @@ async def abort_after_last_response_with_completion_ring_full(dut):
     host.record_budget = None
     await bench.wait(jobs=fillers)
     await case.finish(wanted, done)
+
+
+def job_traffic(bench, job, seq):
+    """Q, block-table line and KV reads and output and LSE writes of a job, from its doorbell on."""
+    descriptor = job.descriptor
+    rows = descriptor.qtok * seq.config.group
+    head_dim = seq.config.head_dim
+    found = bench.reads_of(descriptor.q_addr, 2 * rows * head_dim, ids={CONTROL_READ_ID})
+    found += bench.reads_of(descriptor.bt_addr, ENTRY_BYTES * len(seq.entries), ids={CONTROL_READ_ID})
+    for entry in seq.entries:
+        start, end = frame_span(bench, entry.page)
+        found += bench.reads_of(start, end - start, ids=KV_READ_IDS)
+    found += bench.writes_of(descriptor.out_addr, 2 * rows * head_dim, ids={OUTPUT_WRITE_ID})
+    found += bench.writes_of(descriptor.lse_addr, 4 * rows, ids={OUTPUT_WRITE_ID})
+    return [txn for txn in found if txn.valid_cycle >= job.submitted]
+
+
+@cocotb.test()
+async def abort_between_grant_and_dispatch(dut):
+    config = SlotConfig(head_dim=64, group=2, page=16)
+    env, bench = await start_bench(dut, frame_configs=(config,), read_config=FIXED_READS, write_config=FIXED_WRITES)
+    await bench.program_slot(0, config)
+    rng = np.random.default_rng(339)
+    host = bench.host
+    problems = []
+    outcomes = []
+
+    subject_seq = host.new_sequence(1, config)
+    host.fill_random(subject_seq, GRANT_TOKENS, rng)
+    others = []
+    for number in range(2):
+        seq = host.new_sequence(2 + number, config)
+        host.fill_random(seq, GRANT_TOKENS, rng)
+        others.append(seq)
+
+    # Warm the subject's table line, so that every offset starts alike
+    warm = await bench.submit(SUBJECT_RING, bench.attention(subject_seq, 0, rng, qtok=1), label="warm-up job")
+    await bench.wait(jobs=[warm])
+    await host.wait_idle()
+
+    # Start later in the sweep with +sk_first_offset, because a checker that fires ends the run
+    first_offset = plusarg_int("sk_first_offset", GRANT_OFFSETS.start)
+    for offset in range(first_offset, GRANT_OFFSETS.stop):
+        # Place the subject, then ring its doorbell and abort its ring at set edges
+        await host.refresh_head(SUBJECT_RING)
+        descriptor = bench.attention(subject_seq, 0, rng, qtok=1)
+        subject = bench.place(SUBJECT_RING, descriptor, label=f"offset {offset}: subject")
+        tail_edge = env.cycle + LEAD_EDGES
+        subject.submitted = tail_edge
+        await write_at(env, ring_register(SUBJECT_RING, RING_TAIL), host.tails[SUBJECT_RING], tail_edge)
+        abort_edge = tail_edge + offset
+        await write_at(env, ring_register(SUBJECT_RING, RING_CTRL), RING_CTRL_ABORT, abort_edge)
+        wanted, since = abort_statuses(bench, subject, abort_edge)
+        subject.result = bench.engine.after_abort(subject.result, since)
+
+        # Wait for the subject's record, then check what it issued after the window
+        await bench.wait(jobs=[subject])
+        traffic = job_traffic(bench, subject, subject_seq)
+        late = [txn for txn in traffic if txn.valid_cycle > abort_edge + ABORT_WINDOW]
+        if late:
+            problems.append(f"offset {offset}: {len(late)} transfers of the subject offered after edge {abort_edge + ABORT_WINDOW}, first {late[0]}")
+        if subject.record.status not in wanted:
+            names = " or ".join(Status(code).name.lower() for code in sorted(wanted))
+            problems.append(f"offset {offset}: subject {subject.record.status_name.lower()}, expected {names}")
+        query = [txn for txn in bench.reads_of(descriptor.q_addr, LINE_BYTES, ids={CONTROL_READ_ID}) if txn.valid_cycle >= tail_edge]
+        first_query = f"Q read offered at edge {query[0].valid_cycle - tail_edge}" if query else "no Q read"
+        outcomes.append((offset, subject.record.status_name.lower(), first_query))
+        print(f"offset {offset}: abort ended at edge {abort_edge}, subject {subject.record.status_name.lower()}, {first_query} after the TAIL write, {len(traffic)} transfers of the subject", flush=True)
+
+        # Run one job on each context after it
+        after = []
+        for queue, seq in enumerate(others):
+            after.append(await bench.submit(queue, bench.attention(seq, 0, rng, qtok=2), label=f"offset {offset}: job on ring {queue} after the abort"))
+        await bench.wait(jobs=after)
+        await host.wait_idle()
+
+    bench.log.info("outcomes by offset: %s", outcomes)
+    final_check(bench, problems, "abort between grant and dispatch")
+    await env.finish()
 
 
 @pytest.mark.sim

@@ -5,14 +5,22 @@ import numpy as np
 import pytest
 from helpers_ext import FenceCheck, final_check, head_dim_for_build, poll_until, start_bench
 
+from sk_tb.axi_mem import ReadPortConfig
 from sk_tb.bench import CONTROL_READ_ID
-from sk_tb.host import DESCRIPTOR_BYTES, ENTRY_BYTES, LINE_BYTES, InvalidateDescriptor, SlotConfig, Status
+from sk_tb.host import DESCRIPTOR_BYTES, ENTRY_BYTES, LINE_BYTES, REG_BTC_HITS, REG_BTC_MISSES, REG_PARAMS, InvalidateDescriptor, SlotConfig, Status
 from sk_tb.runner import run_cocotb, sim_cases
 
 ENTRIES_PER_LINE = LINE_BYTES // ENTRY_BYTES
 LINE_DELAY = 300
 REWALK_GAPS = (40, 80, 120)
 FILL_OFFSETS = range(0, 16, 2)
+WAYS = 4
+
+# Sequences 64 apart share the set of block 0 at every cache size, and so do blocks 0 and 4 of the
+# first one on a build with four sets
+SET_SEQUENCES = (5, 69, 133, 197)
+PAIRED_BLOCK = 4
+SHORT_READS = ReadPortConfig(latency=24, latency_jitter=8)
 
 
 async def start_walker_bench(dut, seed):
@@ -179,6 +187,105 @@ async def fill_cut_by_invalidation(dut):
     await bench.submit(0, bench.attention(seq, 0, rng, qtok=2, start=0, end=line_tokens), label=f"job of sequence {seq.sequence} after the invalidation")
     await bench.wait()
     final_check(bench, problems, "fill cut by an invalidation")
+    await env.finish()
+
+
+class CachePlacement:
+    """Block-table cache contents by the placement rule: a free way first, else the set's round-robin victim."""
+
+    def __init__(self, entries):
+        self.sets = entries // WAYS
+        self.ways = [[None] * WAYS for _ in range(self.sets)]
+        self.victim = [0] * self.sets
+
+    def set_of(self, seq, block):
+        return (block ^ seq.layer ^ seq.kv_head ^ seq.sequence) & (self.sets - 1)
+
+    def holds(self, seq, block):
+        return (seq.sequence, seq.layer, seq.kv_head, block) in self.ways[self.set_of(seq, block)]
+
+    def install(self, seq, block):
+        ways = self.ways[self.set_of(seq, block)]
+        key = (seq.sequence, seq.layer, seq.kv_head, block)
+        if key in ways:
+            return
+        if None in ways:
+            ways[ways.index(None)] = key
+            return
+        index = self.set_of(seq, block)
+        ways[self.victim[index]] = key
+        self.victim[index] = (self.victim[index] + 1) % WAYS
+
+    def lookup(self, seq, block):
+        """True on a hit. A miss installs the valid entries of the block's line in entry order."""
+        if self.holds(seq, block):
+            return True
+        first = block - block % ENTRIES_PER_LINE
+        for entry in range(first, min(first + ENTRIES_PER_LINE, len(seq.entries))):
+            if seq.entries[entry].valid:
+                self.install(seq, entry)
+        return False
+
+
+@cocotb.test()
+async def reinstall_into_a_full_set(dut):
+    env, bench = await start_bench(dut, read_config=SHORT_READS)
+    rng = np.random.default_rng(244)
+    config = SlotConfig(head_dim=64, group=1, page=16)
+    await bench.program_slot(0, config)
+    entries = 1 << ((await env.apb.read(REG_PARAMS) >> 24) & 0xF)
+    placement = CachePlacement(entries)
+    problems = []
+
+    # Give the first sequence valid entries for blocks 0 and 4 only, and the others block 0 alone
+    first = bench.host.new_sequence(SET_SEQUENCES[0], config)
+    bench.host.fill_random(first, (PAIRED_BLOCK + 1) * config.page, rng)
+    for block in range(1, PAIRED_BLOCK):
+        first.entries[block].valid = False
+        bench.host.write_entry(first, block)
+    others = []
+    for number in SET_SEQUENCES[1:]:
+        seq = bench.host.new_sequence(number, config)
+        bench.host.fill_random(seq, config.page, rng)
+        others.append(seq)
+    paired = placement.set_of(first, 0) == placement.set_of(first, PAIRED_BLOCK)
+    bench.log.info("%d sets, block 0 of every sequence in set %d, block %d of sequence %d in set %d", placement.sets, placement.set_of(first, 0), PAIRED_BLOCK, first.sequence, placement.set_of(first, PAIRED_BLOCK))
+
+    async def counts():
+        return await env.apb.read(REG_BTC_HITS), await env.apb.read(REG_BTC_MISSES)
+
+    async def phase(label, visits):
+        """Run one single-block job per visit, each alone, and compare the counters and line reads with the placement rule."""
+        before = await counts()
+        started = env.cycle
+        hits = sum(placement.lookup(seq, block) for seq, block in visits)
+        for seq, block in visits:
+            start = block * config.page
+            descriptor = bench.attention(seq, 0, rng, qtok=1, start=start, end=start + config.page)
+            job = await bench.submit(0, descriptor, label=f"{label}: block {block} of sequence {seq.sequence}")
+            await bench.wait(jobs=[job])
+            await bench.host.wait_idle()
+        after = await counts()
+        got = tuple((late - early) & 0xFFFFFFFF for early, late in zip(before, after))
+        misses = len(visits) - hits
+        reads = sum(len(line_reads(bench, seq, 0, started)) for seq in {seq.sequence: seq for seq, _ in visits}.values())
+        print(f"{label}: {got[0]} hits, {got[1]} misses and {reads} line reads, expected {hits}, {misses} and {misses}", flush=True)
+        if got != (hits, misses):
+            problems.append(f"{label}: {got[0]} hits and {got[1]} misses, expected {hits} and {misses}")
+        if reads != misses:
+            problems.append(f"{label}: {reads} block-table line reads, expected {misses}")
+
+    # Install both entries of the first sequence, then fill the set from three others
+    await phase("first line", [(first, 0)])
+    await phase("three more sequences", [(seq, 0) for seq in others])
+    if paired and placement.holds(first, 0):
+        problems.append(f"the placement rule keeps block 0 of sequence {first.sequence}, so the eviction was not produced")
+
+    # Read the line again, which installs blocks 0 and 4 back to back into the full set
+    await phase("first line again", [(first, 0)])
+    await phase("both blocks of the first line", [(first, PAIRED_BLOCK), (first, 0)])
+    await phase("the other sequences again", [(seq, 0) for seq in others[1:]] + [(others[0], 0)])
+    final_check(bench, problems, "reinstall into a full set")
     await env.finish()
 
 

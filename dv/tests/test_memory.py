@@ -7,7 +7,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from sk_tb import host as regs
 from sk_tb.axi_mem import PAGE_MASK, ReadPortConfig, WritePortConfig
-from sk_tb.bench import APPEND_WRITE_ID, COPY_READ_ID, COPY_WRITE_ID, OUTPUT_WRITE_ID, RECORD_WRITE_ID, Bench, raw_descriptor
+from helpers_ext import poll_until
+
+from sk_tb.bench import APPEND_WRITE_ID, CONTROL_READ_ID, COPY_READ_ID, COPY_WRITE_ID, OUTPUT_WRITE_ID, RECORD_WRITE_ID, Bench, raw_descriptor
 from sk_tb.env import CLOCK_PERIOD_PS, TopEnv
 from sk_tb.host import LINE_BYTES, RECORD_BYTES, CopyDescriptor, SlotConfig, Status, frame_shift_for
 from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
@@ -238,26 +240,46 @@ async def interleaved_read_data(dut):
     await env.finish()
 
 
-@cocotb.test()
-async def reset_in_mid_traffic(dut):
+def open_descriptor_reads(bench):
+    reads = []
+    for queue in range(4):
+        base = bench.host.rings[queue]
+        reads += [txn for txn in bench.reads_of(base, 64 * bench.host.ring_size[queue], ids={CONTROL_READ_ID}) if txn.done_cycle is None]
+    return reads
+
+
+async def reset_under_traffic(dut, reset_cycles):
+    """Reset the block and the memory path with jobs, descriptor reads and writes in flight, then check a fresh workload."""
     env = await TopEnv(dut).start()
     bench = Bench(env, frame_shift=FRAME_SHIFT, **FIRST_REGION)
     await bench.setup()
     rng = np.random.default_rng(53)
     await mixed_traffic(bench, rng, 540, decode_tokens=400)
 
-    # Reset the block and the memory path while bursts are open on every port
+    # Wait for bursts on every port
     deadline = env.cycle + 50_000
     while not all(port.outstanding for port in (env.mem.r0, env.mem.r1)) or not env.mem.w.log:
         assert env.cycle < deadline, "traffic never reached both read ports and the write port"
         await env.cycles(32)
     await env.cycles(500)
+
+    # Hold output write responses until a write is open
+    # The held responses keep writes in flight up to the reset, which drops them with the memory path.
+    env.mem.hold_writes({OUTPUT_WRITE_ID}, data=False, responses=True)
+    await poll_until(bench, lambda: env.mem.w.outstanding, every=1, timeout_cycles=20_000, what="an open output write")
+
+    # Announce one more decode on every ring and reset while a descriptor read is open
+    for queue in range(4):
+        config = bench.host.slots[queue % 3]
+        seq = bench.host.new_sequence(550 + queue, config)
+        bench.host.fill_random(seq, 2 * config.page, rng)
+        await bench.submit(queue, bench.attention(seq, queue % 3, rng), label=f"ring {queue} decode announced before the reset")
+    await poll_until(bench, lambda: open_descriptor_reads(bench) and all(port.outstanding for port in env.mem.ports), every=1, timeout_cycles=2_000, what="an open descriptor read with bursts open on every port")
     open_bursts = [port.outstanding for port in env.mem.ports]
-    await bench.collect()
-    done = sum(1 for job in bench.jobs.values() if job.record is not None)
-    bench.log.info("reset at cycle %d with %s bursts open, %d of %d jobs done", env.cycle, open_bursts, done, len(bench.jobs))
+    print(f"reset of {reset_cycles} cycles at cycle {env.cycle} with {open_bursts} bursts open on r0, r1 and w, {len(open_descriptor_reads(bench))} descriptor reads open, {len(bench.jobs)} jobs announced", flush=True)
     reset_cycle = env.cycle
-    await env.reset(16)
+    await env.reset(reset_cycles)
+    env.mem.release_writes()
 
     # Check that the rings restarted empty
     for queue in range(4):
@@ -272,6 +294,7 @@ async def reset_in_mid_traffic(dut):
     await mixed_traffic(fresh, np.random.default_rng(54), 560)
     await fresh.wait()
     fresh.check(memory=False)
+    print(f"reset of {reset_cycles} cycles: {fresh.matched} jobs after it matched the model", flush=True)
 
     # Nothing of the old jobs may be written after the reset
     late = [txn for txn in env.mem.w.log if txn.issue_cycle > reset_cycle and txn.addr < SECOND_REGION["buffer_base"]]
@@ -280,7 +303,17 @@ async def reset_in_mid_traffic(dut):
 
 
 @cocotb.test()
-async def doorbell_in_first_cycle_after_reset(dut):
+async def reset_in_mid_traffic(dut):
+    await reset_under_traffic(dut, 16)
+
+
+@cocotb.test()
+async def mid_traffic_reset_of_one_cycle(dut):
+    await reset_under_traffic(dut, 1)
+
+
+async def first_cycle_after_reset(dut, reset_cycles):
+    """Read and doorbell in the first cycle after a reset of reset_cycles, then run the announced job."""
     env = await TopEnv(dut).start()
     rng = np.random.default_rng(55)
     for access in ("read", "doorbell"):
@@ -304,7 +337,7 @@ async def doorbell_in_first_cycle_after_reset(dut):
                 tasks.append(env.apb.start_read(regs.REG_ID))
             tasks.append(env.apb.start_write(regs.ring_register(1, regs.RING_TAIL), 1))
 
-        await env.reset(8, before_release=first_cycle)
+        await env.reset(reset_cycles, before_release=first_cycle)
         results = [await task for task in tasks]
         first = env.apb.accesses[-len(tasks)]
         assert first.wait_states == 1, f"{first}: {first.wait_states} wait states in the first cycle after reset"
@@ -331,8 +364,18 @@ async def doorbell_in_first_cycle_after_reset(dut):
         await env.apb.write(regs.REG_CTRL, regs.CTRL_ENABLE)
         await bench.wait()
         bench.check(memory=False)
-        bench.log.info("first-cycle %s after reset: job completed and matched", access)
+        print(f"first-cycle {access} after a reset of {reset_cycles} cycles: job completed and matched", flush=True)
     await env.finish()
+
+
+@cocotb.test()
+async def doorbell_in_first_cycle_after_reset(dut):
+    await first_cycle_after_reset(dut, 8)
+
+
+@cocotb.test()
+async def doorbell_in_first_cycle_after_one_cycle_reset(dut):
+    await first_cycle_after_reset(dut, 1)
 
 
 async def reset_released_on_edge(env, cycles=16):
@@ -368,18 +411,18 @@ async def small_job(env, name, sequence_id, rng):
     bench.check(memory=False)
 
 
-@cocotb.test()
-async def reset_release_on_clock_edge(dut):
+async def release_on_clock_edge(dut, reset_cycles):
+    """Release an idle and a busy block on a clock edge after a reset of reset_cycles, and run a job after each."""
     env = await TopEnv(dut).start()
     rng = np.random.default_rng(57)
 
     # Release an idle block on the edge
-    await reset_released_on_edge(env)
+    await reset_released_on_edge(env, reset_cycles)
     await env.cycles(8)
     await small_job(env, "after_idle_release", 11, rng)
 
     # Release on the edge with read bursts open on both ports, from fresh slot generations
-    await env.reset(16)
+    await env.reset(reset_cycles)
     bench = Bench(env, frame_shift=FRAME_SHIFT, **FIRST_REGION)
     await bench.setup()
     await mixed_traffic(bench, rng, 580, decode_tokens=200)
@@ -388,9 +431,9 @@ async def reset_release_on_clock_edge(dut):
         assert env.cycle < deadline, "traffic never reached both read ports and the write port"
         await env.cycles(32)
     await env.cycles(300)
-    bench.log.info("reset at cycle %d with %s bursts open", env.cycle, [port.outstanding for port in env.mem.ports])
+    print(f"reset of {reset_cycles} cycles at cycle {env.cycle} with {[port.outstanding for port in env.mem.ports]} bursts open", flush=True)
     reset_cycle = env.cycle
-    await reset_released_on_edge(env)
+    await reset_released_on_edge(env, reset_cycles)
 
     # Check the rings restarted empty and a new job still matches the model
     for queue in range(4):
@@ -400,6 +443,16 @@ async def reset_release_on_clock_edge(dut):
     late = [txn for txn in env.mem.w.log if txn.issue_cycle > reset_cycle and txn.addr < SECOND_REGION["buffer_base"]]
     assert not late, f"{len(late)} writes into the old buffers after the reset, first {late[0]}"
     await env.finish()
+
+
+@cocotb.test()
+async def reset_release_on_clock_edge(dut):
+    await release_on_clock_edge(dut, 16)
+
+
+@cocotb.test()
+async def clock_edge_release_after_one_cycle(dut):
+    await release_on_clock_edge(dut, 1)
 
 
 @pytest.mark.sim

@@ -50,6 +50,7 @@ from sk_tb.runner import plusarg_int, run_cocotb, sim_cases
 
 APB_WINDOW = 0x1000
 SETTLE_CYCLES = 32
+IDLE_BEFORE_RESET = 3
 IRQ_ALL = IRQ_COMPLETION | IRQ_ERROR | (0xF << IRQ_DRAINED_SHIFT)
 COUNTER_NAMES = ("CYCLES", "R0_BEATS", "R1_BEATS", "W_BEATS", "JOBS_DONE", "JOBS_FAILED", "BTC_HITS", "BTC_MISSES", "FENCE_LAST", "FENCE_MAX")
 
@@ -143,11 +144,11 @@ async def reset_values_and_access(dut):
     await env.finish()
 
 
-@cocotb.test()
-async def access_in_first_cycle_after_reset(dut):
+async def first_cycle_doorbells(dut, lengths, settle_length):
+    """Reset for each of lengths with a doorbell in the first cycle after it, then compare every register with the model."""
     env = await TopEnv(dut).start()
     checker = RegisterChecker(env)
-    for length in (2, 3, 17):
+    for length in lengths:
         await env.apb.write(REG_KV_BASE_LO, 0x12345640)
         await env.apb.write(slot_register(3, SLOT_WINDOW), 77)
         tasks = []
@@ -165,12 +166,55 @@ async def access_in_first_cycle_after_reset(dut):
             if value:
                 checker.problems.append(f"reset of {length} cycles: 0x{offset:03x} reads 0x{value:x}, written before the reset")
         env.log.info("reset of %d cycles: first-cycle doorbell taken", length)
-        await env.reset(4)
+        await env.reset(settle_length)
 
     # Compare every register with the model after the last reset
     for register in sorted(checker.mirror.map.values(), key=lambda register: register.offset):
         await checker.expect(register.offset, " after the last reset")
     assert_no_problems(env, checker.problems, "access in the first cycle after reset")
+    await env.finish()
+
+
+@cocotb.test()
+async def access_in_first_cycle_after_reset(dut):
+    await first_cycle_doorbells(dut, (2, 3, 17), 4)
+
+
+@cocotb.test()
+async def access_in_first_cycle_after_one_cycle_reset(dut):
+    await first_cycle_doorbells(dut, (1, 1), 1)
+
+
+@cocotb.test()
+async def one_cycle_reset_after_commit(dut):
+    env = await TopEnv(dut).start()
+    checker = RegisterChecker(env)
+
+    # Commit slot 0 and leave the block idle
+    await env.apb.write(slot_register(0, SLOT_COMMIT), 1)
+    generation = await env.apb.read(slot_register(0, SLOT_GENERATION))
+    if generation != 1:
+        checker.problems.append(f"slot 0 GENERATION reads {generation} after one commit")
+    await env.cycles(IDLE_BEFORE_RESET)
+
+    # Reset for one edge and read GENERATION in the first cycle after it
+    tasks = []
+    await env.reset(1, before_release=lambda: tasks.append(env.apb.start_read(slot_register(0, SLOT_GENERATION))))
+    generation = await tasks[0]
+    access = env.apb.accesses[-1]
+    print(f"first-cycle read of slot 0 GENERATION after a one-cycle reset: {generation}, {access.wait_states} wait states", flush=True)
+    if generation or access.wait_states != 1:
+        checker.problems.append(f"first-cycle read after a one-cycle reset: GENERATION {generation} with {access.wait_states} wait states, expected 0 with 1")
+
+    # Compare every register with its reset value
+    for register in sorted(checker.mirror.map.values(), key=lambda register: register.offset):
+        await checker.expect(register.offset, " after a one-cycle reset")
+    for index, name in enumerate(COUNTER_NAMES):
+        value = await env.apb.read(REG_CYCLES + 4 * index)
+        if value:
+            checker.problems.append(f"{name} reads {value} after a one-cycle reset")
+    print(f"{len(checker.mirror.map)} registers compared after a one-cycle reset, {len(checker.problems)} problems", flush=True)
+    assert_no_problems(env, checker.problems, "one-cycle reset after a commit")
     await env.finish()
 
 

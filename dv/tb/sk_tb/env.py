@@ -109,14 +109,17 @@ class TopEnv:
 
         before_release is called one cycle before rst_n rises, so that whatever it
         starts (an APB access, for example) is on the pins in the first cycle after reset.
+        With cycles=1 exactly one rising edge samples rst_n low.
         """
-        if cycles < 2:
-            raise ValueError("reset needs at least two cycles")
+        if cycles < 1:
+            raise ValueError("reset needs at least one cycle")
         await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 0
         if self.apb is not None:
             self.apb.abort()
         self.resets += 1
+        if cycles == 1 and before_release is not None:
+            before_release()
         for index in range(cycles):
             await ReadOnly()
             if index > 0:
@@ -125,6 +128,11 @@ class TopEnv:
             if index == cycles - 2 and before_release is not None:
                 before_release()
         self.dut.rst_n.value = 1
+
+        # Check the cycle after the last reset edge too, which is the only one of a one-cycle reset
+        await ReadOnly()
+        self._check_quiet_in_reset()
+        await FallingEdge(self.dut.clk)
         self.log.info("reset %d released at cycle %d", self.resets, self.mem.cycle)
 
     def _check_quiet_in_reset(self):

@@ -59,12 +59,12 @@ Each case below runs in `make test` on the default build, and `make test-small` 
 | Feature | Top-level cases (`dv/tests`) |
 |---|---|
 | Four descriptor rings with doorbells, weighted round-robin dispatch, a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`), `test_order_cases.py` (`doorbell_steps_over_valid_descriptors`, `doorbell_steps_over_bad_descriptors`, `completion_ring_slow_head`), `test_registers.py` (`interrupts_and_errors`), `test_ring_control.py` (`weights_rewritten_while_busy`), `test_shape_limits.py` (`smallest_rings`, `largest_rings`, and `largest_rings_wrap` in `make regress`), `test_read_ahead.py` (descriptor read-ahead and weighted shares with single-page jobs, 11 cases, and `weight_shares_long_jobs` in `make regress`), `test_dispatch_rules.py` (`head_at_each_step`) |
-| Pause, drain and abort per ring, and the global CTRL.ENABLE | `test_queue_control.py` (`pause_ring`, `drain_ring`, `pause_and_drain_with_bursts_in_flight`, `abort_with_bursts_in_flight`, `abort_with_held_append`, `disable_lets_dispatched_jobs_finish`), `test_ring_control.py` (17 cases, at every step of the head job, on two rings at once and with commands), `test_config_race.py` (`enable_toggles`), `test_abort_cases.py` (eight cases on the 16-cycle abort window), `test_abort_write_hold.py` (four cases with AWREADY held across the abort), `test_dispatch_rules.py` (`pause_write_edge`, `pause_and_drain_edges`, `drain_end_edges`, `abort_edge_after_last_response`), `test_read_ahead.py` (`pause_and_drain_together`, `drain_end_against_pause_write`) |
+| Pause, drain and abort per ring, and the global CTRL.ENABLE | `test_queue_control.py` (`pause_ring`, `drain_ring`, `pause_and_drain_with_bursts_in_flight`, `abort_with_bursts_in_flight`, `abort_with_held_append`, `disable_lets_dispatched_jobs_finish`), `test_ring_control.py` (17 cases, at every step of the head job, on two rings at once and with commands), `test_config_race.py` (`enable_toggles`), `test_abort_cases.py` (eight cases on the 16-cycle abort window, and `abort_between_grant_and_dispatch` with the abort swept across the job's grant), `test_abort_write_hold.py` (four cases with AWREADY held across the abort), `test_dispatch_rules.py` (`pause_write_edge`, `pause_and_drain_edges`, `drain_end_edges`, `abort_edge_after_last_response`), `test_read_ahead.py` (`pause_and_drain_together`, `drain_end_against_pause_write`) |
 | An aborted job leaves every other job bit-identical | `test_queue_control.py` (`abort_with_bursts_in_flight`), `test_ring_control.py` (every case) |
 | Eight configuration slots with shadow registers, commit and the generation check at dispatch | `test_registers.py` (`commit_and_generation`), `test_queues.py` (`stale_slot_generation`), `test_config_race.py` (nine cases racing commits against dispatch, and the generation wrap in `make regress`), hostile mix seeds 101 and 102 (`test_mix.py`, `test_mix_hostile`), `test_dispatch_rules.py` (`commit_edge`), `test_read_ahead.py` (`generation_checked_at_dispatch`) |
 | APB4 register bank: access rules, reset values, error registers, status bits and counters | `test_registers.py` (`reset_values_and_access`, `unmapped_and_unaligned`, `counters_after_run`, `status_bits`), `test_record_errors.py` (lost records on each ring: ERR_INFO, ERR_TAG, ERR_SLOT, RECORDS_LOST) |
 | Failure statuses: bad descriptor, stale slot, bus error, invalid translation, decode error, format mismatch, aborted, record lost | `test_queues.py` (`bad_descriptors`), `test_queue_control.py` (`failures_with_new_rows`), `test_formats.py` (`compressed_truncated`, `format_mismatch`), `test_stall_cases.py` (`failed_translation_then_empty_job`), `test_append_cases.py` (`table_line_error_for_append`), `test_bus_errors.py` (eight cases, an error on the first, a middle and the last beat of every client), `test_codec_limits.py` (`compress_length_boundary`), `test_command_errors.py` (eight cases, SLVERR and DECERR on copy and compress reads and writes), `test_record_errors.py` (four cases) |
-| Block-table cache (4-way, 256 entries by default, four walks in flight), invalidate by sequence and invalidate all with the fence | `test_feature_cases.py` (`block_table_cache_ways_and_entries`), `test_block_table_cache.py` (`four_walks_in_flight`, `rewalk_of_invalid_entry`, `fill_cut_by_invalidation`), `test_invalidation.py` (seven cases), `test_append_cases.py` (`flip_during_row_writes`), `test_migration.py` (`migrate_under_running_jobs`), `test_fence_load.py` (14 cases), `test_shape_limits.py` (`fields_at_their_maxima`) |
+| Block-table cache (4-way, 256 entries by default, four walks in flight), invalidate by sequence and invalidate all with the fence | `test_feature_cases.py` (`block_table_cache_ways_and_entries`), `test_block_table_cache.py` (`four_walks_in_flight`, `rewalk_of_invalid_entry`, `fill_cut_by_invalidation`, `reinstall_into_a_full_set`), `test_invalidation.py` (seven cases), `test_append_cases.py` (`flip_during_row_writes`), `test_migration.py` (`migrate_under_running_jobs`), `test_fence_load.py` (14 cases), `test_shape_limits.py` (`fields_at_their_maxima`) |
 | Two resident job contexts | `test_feature_cases.py` (`two_resident_contexts`) |
 | Two AXI4 read ports with up to eight 64-beat KV bursts per port, reorder buffers, look-ahead across pages and jobs | `test_feature_cases.py` (`outstanding_kv_bursts`, default build), `test_memory.py` (`interleaved_read_data`, `heavy_backpressure`), `test_targets.py` (`utilization_target`), `test_bus_errors.py` (`read_latency_extremes`, `channel_holds`, `interleaved_beats_every_id`) |
 | BF16, FP8 E4M3 and losslessly compressed BF16 pages (32 Rice-coded lanes), 32 elements per cycle per port | `test_decode.py`, `test_formats.py` (`fp8_decode_and_prefill`, `fp8_appends`, `compressed_decode`), `test_feature_cases.py` (`page_decode_rate`, default build), `test_codec_limits.py` (`escape_on_every_element`, `rice_parameter_limits`, `compress_special_values`, `decode_with_interleaved_reads`, `fp8_limits`) |
@@ -73,7 +73,7 @@ Each case below runs in `make test` on the default build, and `make test-small` 
 | Page copy and compress (with raw fallback) for copy-on-write and live migration | `test_copy.py` (three cases), `test_formats.py` (`compress_command`), `test_invalidation.py` (`copy_on_write_prefix`), `test_migration.py` (`migration_target`, `tail_page_migration`, `copy_after_appending_job`), `test_command_errors.py` (the stop rule of a failed command) |
 | Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | `test_targets.py` (`accuracy_d64`, `accuracy_d128`, `accuracy_d256`), `test_memory.py` (`write_stalls_on_every_client`, `copy_aw_stall`), `test_bus_errors.py` (`output_and_lse_write_errors`, `record_write_errors`) |
 | Completion records with the cycles field, also for records that wait behind other writes | `test_mix_cases.py` (`record_cycles_behind_other_writes`, default build), `test_mix.py` |
-| Reset in mid-traffic, reset released on a clock edge and access in the first cycle after reset | `test_memory.py` (`reset_in_mid_traffic`, `reset_release_on_clock_edge`, `doorbell_in_first_cycle_after_reset`), `test_registers.py` (`access_in_first_cycle_after_reset`) |
+| Reset in mid-traffic, reset released on a clock edge and access in the first cycle after reset, each with resets of several cycles and of one cycle | `test_memory.py` (`reset_in_mid_traffic`, `reset_release_on_clock_edge`, `doorbell_in_first_cycle_after_reset`, `mid_traffic_reset_of_one_cycle`, `clock_edge_release_after_one_cycle`, `doorbell_in_first_cycle_after_one_cycle_reset`), `test_registers.py` (`access_in_first_cycle_after_reset`, `access_in_first_cycle_after_one_cycle_reset`, `one_cycle_reset_after_commit`) |
 | Build parameters LANES (64 to 512), MAX_HEAD_DIM, MAX_BURSTS and BTC_ENTRIES with bit-identical results | `test_sweep.py` (`make sweep` only) |
 
 ## Build and test
