@@ -50,6 +50,13 @@ Four behaviours that a user would call wrong or undefined were then fixed in RTL
 
 The cases of this work found three more faults in the RTL, each fixed with a unit case and a mutant row: a Q load of a released context stopped early (row 147), a Q error of a killed load reached the job table (row 148), and a late Q error of an empty-range job changed the status of the next job in its table entry (row 149).
 
+Later top-level cases found two more faults in the RTL, each fixed with a case that fails on the earlier design and a mutant row that puts the fault back (`doc/formal.rst`, Fault rows):
+
+- A descriptor completed at HEAD without dispatch ended its ring's turn, because the next grant came while the ring's next head was still in its two check cycles. Commands, invalidations and rejected heads could also be granted while an attention job was handed to its context, which ended the turn of a ring whose next attention head was waiting only for that hand-over. The dispatcher now waits for the turn holder's checks and grants nothing during the hand-over, and `doc/interface.rst` says which heads are dispatchable (`test_dispatch_rules.py`, `turn_kept_after_rejected_head`; `test_read_ahead.py`, `round_robin_turns`; rows 151 and 153).
+- A job with new rows that was aborted while its append waited behind the other context's append still read and wrote its new rows hundreds of cycles after the abort. The append engine now keeps the kill of each context from the job's arrival (`test_append_cases.py`, `abort_of_a_queued_append`; the append unit case `kill_while_queued`; row 152).
+
+Three checker assertions stopped runs on legal input and were fixed, each with a case that fails on the earlier checkers. Properties that look back with `$past` or `$stable` fired after a reset of one cycle, so no checker now judges a value across a reset (the one-cycle reset cases of `test_memory.py` and `test_registers.py`). The walker's single-way check judged the way match in cycles with no lookup or fill, and now runs only with an operation in L1 (`test_block_table_cache.py`, `reinstall_into_a_full_set`, smallest build). A new walker property checks that no set holds two copies of an entry. The Q store's dispatch check fired on a job aborted between its grant and its dispatch, and now allows the job's own kill (`test_abort_cases.py`, `abort_between_grant_and_dispatch`).
+
 Two checkers stopped runs at the limits of the fields and were fixed: the page decoder checker formed the end of the last logical block (2^32) in 32 bits, and two finalize checkers compared wrapping 16-bit counts. Release 1.1, with every release check on one commit that holds these fixes, has not been made (see Known issues).
 
 ## Features
@@ -58,7 +65,7 @@ Each case below runs in `make test` on the default build, and `make test-small` 
 
 | Feature | Top-level cases (`dv/tests`) |
 |---|---|
-| Four descriptor rings with doorbells, weighted round-robin dispatch, a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`), `test_order_cases.py` (`doorbell_steps_over_valid_descriptors`, `doorbell_steps_over_bad_descriptors`, `completion_ring_slow_head`), `test_registers.py` (`interrupts_and_errors`), `test_ring_control.py` (`weights_rewritten_while_busy`), `test_shape_limits.py` (`smallest_rings`, `largest_rings`, and `largest_rings_wrap` in `make regress`), `test_read_ahead.py` (descriptor read-ahead and weighted shares with single-page jobs, 11 cases, and `weight_shares_long_jobs` in `make regress`), `test_dispatch_rules.py` (`head_at_each_step`) |
+| Four descriptor rings with doorbells, weighted round-robin dispatch, a completion ring with records and an interrupt | `test_queues.py` (`weighted_rings`, `completion_ring_full`), `test_order_cases.py` (`doorbell_steps_over_valid_descriptors`, `doorbell_steps_over_bad_descriptors`, `completion_ring_slow_head`), `test_registers.py` (`interrupts_and_errors`), `test_ring_control.py` (`weights_rewritten_while_busy`), `test_shape_limits.py` (`smallest_rings`, `largest_rings`, and `largest_rings_wrap` in `make regress`), `test_read_ahead.py` (descriptor read-ahead and weighted shares with single-page jobs, 11 cases, and `weight_shares_long_jobs` in `make regress`), `test_dispatch_rules.py` (`head_at_each_step`, `turn_kept_after_rejected_head`) |
 | Pause, drain and abort per ring, and the global CTRL.ENABLE | `test_queue_control.py` (`pause_ring`, `drain_ring`, `pause_and_drain_with_bursts_in_flight`, `abort_with_bursts_in_flight`, `abort_with_held_append`, `disable_lets_dispatched_jobs_finish`), `test_ring_control.py` (17 cases, at every step of the head job, on two rings at once and with commands), `test_config_race.py` (`enable_toggles`), `test_abort_cases.py` (eight cases on the 16-cycle abort window, and `abort_between_grant_and_dispatch` with the abort swept across the job's grant), `test_abort_write_hold.py` (four cases with AWREADY held across the abort), `test_dispatch_rules.py` (`pause_write_edge`, `pause_and_drain_edges`, `drain_end_edges`, `abort_edge_after_last_response`), `test_read_ahead.py` (`pause_and_drain_together`, `drain_end_against_pause_write`) |
 | An aborted job leaves every other job bit-identical | `test_queue_control.py` (`abort_with_bursts_in_flight`), `test_ring_control.py` (every case) |
 | Eight configuration slots with shadow registers, commit and the generation check at dispatch | `test_registers.py` (`commit_and_generation`), `test_queues.py` (`stale_slot_generation`), `test_config_race.py` (nine cases racing commits against dispatch, and the generation wrap in `make regress`), hostile mix seeds 101 and 102 (`test_mix.py`, `test_mix_hostile`), `test_dispatch_rules.py` (`commit_edge`), `test_read_ahead.py` (`generation_checked_at_dispatch`) |
@@ -69,9 +76,9 @@ Each case below runs in `make test` on the default build, and `make test-small` 
 | Two AXI4 read ports with up to eight 64-beat KV bursts per port, reorder buffers, look-ahead across pages and jobs | `test_feature_cases.py` (`outstanding_kv_bursts`, default build), `test_memory.py` (`interleaved_read_data`, `heavy_backpressure`), `test_targets.py` (`utilization_target`), `test_bus_errors.py` (`read_latency_extremes`, `channel_holds`, `interleaved_beats_every_id`) |
 | BF16, FP8 E4M3 and losslessly compressed BF16 pages (32 Rice-coded lanes), 32 elements per cycle per port | `test_decode.py`, `test_formats.py` (`fp8_decode_and_prefill`, `fp8_appends`, `compressed_decode`), `test_feature_cases.py` (`page_decode_rate`, default build), `test_codec_limits.py` (`escape_on_every_element`, `rice_parameter_limits`, `compress_special_values`, `decode_with_interleaved_reads`, `fp8_limits`) |
 | Decode and chunked prefill with causal, sliding-window and range masks, fully masked rows, empty and partial ranges | `test_decode.py` (`decode_groups_dims_pages`, `decode_long_context`, `chunked_prefill`), `test_ranges.py` (four cases), `test_attention_smoke.py` (`decode_and_masked_rows`), `test_shape_limits.py` (`sixty_four_rows_across_pages`, `odd_groups_and_row_counts`, `range_edges_within_a_page`, `long_context`, `positions_near_the_top_of_the_field`, `last_block_of_the_field`, `addresses_at_the_top`, `frame_shift_at_its_maximum`), `test_codec_limits.py` (`score_overflow`, `single_unmasked_token`, `special_operands`, `masked_row_lse`), `test_dispatch_rules.py` (`query_reads_of_masked_rows`) |
-| Append of up to 16 new K/V rows per job, seen by the job and by every later job on the sequence | `test_append.py` (four cases), `test_ordering.py` (`copy_after_slow_append`, `hazard_with_held_append_data`), `test_append_cases.py` (three cases) |
+| Append of up to 16 new K/V rows per job, seen by the job and by every later job on the sequence | `test_append.py` (four cases), `test_ordering.py` (`copy_after_slow_append`, `hazard_with_held_append_data`), `test_append_cases.py` (four cases) |
 | Page copy and compress (with raw fallback) for copy-on-write and live migration | `test_copy.py` (three cases), `test_formats.py` (`compress_command`), `test_invalidation.py` (`copy_on_write_prefix`), `test_migration.py` (`migration_target`, `tail_page_migration`, `copy_after_appending_job`), `test_command_errors.py` (the stop rule of a failed command) |
-| Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | `test_targets.py` (`accuracy_d64`, `accuracy_d128`, `accuracy_d256`), `test_memory.py` (`write_stalls_on_every_client`, `copy_aw_stall`), `test_bus_errors.py` (`output_and_lse_write_errors`, `record_write_errors`) |
+| Finalize with reciprocal, BF16 rounding and log-sum-exp, one AXI4 write master for every client | `test_targets.py` (`accuracy_d64_gaussian`, `accuracy_d64_outlier` and the same at D=128 and 256, on 1,024-token contexts), `test_memory.py` (`write_stalls_on_every_client`, `copy_aw_stall`), `test_bus_errors.py` (`output_and_lse_write_errors`, `record_write_errors`) |
 | Completion records with the cycles field, also for records that wait behind other writes | `test_mix_cases.py` (`record_cycles_behind_other_writes`, default build), `test_mix.py` |
 | Reset in mid-traffic, reset released on a clock edge and access in the first cycle after reset, each with resets of several cycles and of one cycle | `test_memory.py` (`reset_in_mid_traffic`, `reset_release_on_clock_edge`, `doorbell_in_first_cycle_after_reset`, `mid_traffic_reset_of_one_cycle`, `clock_edge_release_after_one_cycle`, `doorbell_in_first_cycle_after_one_cycle_reset`), `test_registers.py` (`access_in_first_cycle_after_reset`, `access_in_first_cycle_after_one_cycle_reset`, `one_cycle_reset_after_commit`) |
 | Build parameters LANES (64 to 512), MAX_HEAD_DIM, MAX_BURSTS and BTC_ENTRIES with bit-identical results | `test_sweep.py` (`make sweep` only) |
@@ -130,13 +137,13 @@ The local run of `.ci/run` on a4399e1 (2026-12-21, a fresh clone with an empty H
 | The same decode with 128-token contexts | reported | 68.0% and 68.7% |
 | The same decode at D=64, G=8 | reported | 85.1% and 85.6% |
 | Fence latency during the migration run, descriptor to record | reported | 220 to 1,227 cycles (mean 488) |
-| LSE error against FP64, 1,024 rows per head dimension and data kind | at most 2^-12 | worst 2^-17.5 to 2^-17.9 |
-| Per-row relative L2 error against FP64, worst row at D=64 / 128 / 256, Gaussian data | at most 2^-9 | 2^-8.77 / 2^-8.92 / 2^-9.01 (missed, see Known issues) |
-| The same, data with an outlier channel | at most 2^-9 | 2^-8.07 / 2^-8.09 / 2^-8.27 (missed) |
-| Rows above 2^-9, Gaussian / outlier channel, D=64 / 128 / 256 | reported | 5.76% / 1.27% / 0%, 18.85% / 15.72% / 13.18% |
+| LSE error against FP64, 1,024-token contexts, 256 / 192 / 128 rows at D=64 / 128 / 256 per data kind, inputs within the stated domain | at most 2^-12 | worst 2^-17.73 (D=64, outlier channel), 2^-19.59 to 2^-19.88 with Gaussian data |
+| Per-row relative L2 error against FP64, worst row at D=64 / 128 / 256, Gaussian data, the same contexts and rows | at most 2^-9 | 2^-8.85 / 2^-8.92 / 2^-9.05 (missed at D=64 and 128, see Known issues) |
+| The same, data with an outlier channel | at most 2^-9 | 2^-8.21 / 2^-8.25 / 2^-8.21 (missed) |
+| Rows above 2^-9, Gaussian / outlier channel, D=64 / 128 / 256 | reported | 4.30% / 1.04% / 0%, 20.31% / 13.54% / 26.56% |
 | Clock | 360 MHz on ASAP7 | met before placement at the default build, see Timing. Not met after layout, because `sk_top` has not been laid out |
 
-In every accuracy case the engine's worst rows are those of the FP64 result rounded to BF16 on the same inputs, and the engine's own distance to that rounded result is at most 2^-9.31. The 512 multiply-accumulates per cycle are those of the default build (LANES=512). `test_feature_cases.py` (`page_decode_rate`) measured 31.94 to 32.00 elements per cycle per port for BF16, FP8 and compressed pages.
+In every accuracy case the engine's worst rows are those of the FP64 result rounded to BF16 on the same inputs, and the engine's own distance to that rounded result is at most 2^-9.27. The 512 multiply-accumulates per cycle are those of the default build (LANES=512). `test_feature_cases.py` (`page_decode_rate`) measured 31.94 to 32.00 elements per cycle per port for BF16, FP8 and compressed pages.
 
 ### Timing
 
@@ -215,7 +222,7 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 
 ## Known issues
 
-- The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the FP64 result rounded to BF16. The measurement runs as one case per head dimension, and each is an entry of `dv/known_issues.txt` with its figures: the worst row at 2^-8.10 with 21.8% of rows above the target at D=64 (outlier-channel data), 2^-8.18 with 16.0% at D=128 and 2^-8.18 with 13.5% at D=256 (`test_targets[default-accuracy_d64]`, `accuracy_d128`, `accuracy_d256`).
+- The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the FP64 result rounded to BF16. The measurement runs on 1,024-token contexts on the default build, one case per head dimension and data kind, and five of the six cases are entries of `dv/known_issues.txt` with their figures. With outlier-channel data the worst row is 2^-8.21 at D=64, 2^-8.25 at D=128 and 2^-8.21 at D=256, with 20.3%, 13.5% and 26.6% of rows above the target. With Gaussian data it is 2^-8.85 at D=64 (4.3% of rows) and 2^-8.92 at D=128 (1.0%), and the D=256 case meets the target on its 128 rows (worst 2^-9.05). The cases are `test_targets[default-accuracy_d64_gaussian]` and the five named alike.
 - Layout sign-off is incomplete. `make pnr` lays out `sk_regs` only, and its steps (`make layout`, `make synth` of the smallest build and `make gls`) ran one by one, not as one `make pnr`. The `sk_regs` finish report lists nine max-slew violations of at most 9.7 ps on one net, which `syn/layout_report.py` does not check. `sk_top` (3.5 million cells at the default build, 1.75 million at the smallest) and the other units (2 to 47 times the cells of `sk_regs`) were not laid out, because their detailed routing would take tens to hundreds of CPU hours on this flow (`doc/synthesis.rst`, What was not laid out). The clock target is therefore met only before placement.
 - Hold at BC misses before placement by 1.3 to 22.3 ps in `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` and in `sk_top` at both builds, on paths from a flop or an input straight into macro write data. Only a layout with hold repair can close them, and none of these designs was laid out.
 - `make synth` of the smallest build has not run on the RTL since release 1.0 (its last run is of f9fb424), so the netlist that `make gls` simulates is of the release 1.0 RTL. The default build ran on b6b0fa5 (Timing).
@@ -229,5 +236,5 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - Release 1.1 has not been made. The work since release 1.0 passed its own cases, the files that exercise its units and `make test` (see Continuous integration), but `make test-small`, `make sweep`, `make regress SEEDS=50` on both builds and `PROFILE=hostile SEEDS=20`, the full mutant table, `make targets`, `make synth-units`, `make synth` of the smallest build and `make coverage` were not run on one commit that holds it.
 - `.ci/run` on two cores was last measured on 5b683b6 at 53 minutes, within the aim of 60. The files added since then include `test_read_ahead.py`, `test_command_errors.py`, `test_abort_cases.py`, `test_abort_write_hold.py`, `test_record_errors.py` and `test_dispatch_rules.py`, whose items alone take about 1,100 s by `dv/durations.txt`, so the two-core run is expected to exceed 60 minutes, though not the 120 minutes that CI allows. It was not measured on the final commit.
 - `weight_shares_long_jobs` (weighted shares with 1,024-token jobs over 210 dispatches per weight set) runs in `make regress` only, not in `make test`, because it simulates about 1.8 million cycles (1,199 s on the default build and 1,620 s on the smallest, on a loaded machine). A window shorter than about 160 dispatches cannot hold the 5-point share for weights 1, 2, 4 and 8, because the last round of the weight-8 ring is partial. It passed on both builds on 93f85d3.
-- The specification gives no number of dispatches over which the weighted share is taken, and does not say whether a ring keeps its turn while the job table is full or how soon a drain of an empty ring ends. The cases take 210 dispatches, compare only the first eight dispatches of `round_robin_turns` with a fixed order, and accept an empty-ring drain that ends before a later PAUSE write. `pause_write_edge` requires a held job to be dispatched exactly at the edge of the write that clears PAUSE, which is stricter than the specification. The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the bus log shows the reads, and the rule that a descriptor completed without dispatch uses up a turn is checked for rejected and unreadable descriptors but not for aborted ones.
+- The specification gives no number of dispatches over which the weighted share is taken, and does not say how soon a drain of an empty ring ends or whether PAUSE holds back a descriptor at HEAD whose read failed (`turn_kept_after_rejected_head` accepts either). The cases take 210 dispatches, compare only the first eight dispatches of `round_robin_turns` with a fixed order, and accept an empty-ring drain that ends before a later PAUSE write. `pause_write_edge` requires a held job to be dispatched exactly at the edge of the write that clears PAUSE, which is stricter than the specification. The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the bus log shows the reads, and the rule that a descriptor completed without dispatch uses up a turn is checked for rejected and unreadable descriptors but not for aborted ones.
 - `dv/durations.txt` was regenerated from the `make test` of a local `.ci/run` on a machine shared with a synthesis run, not on an idle machine. No top-level item took more than 122 s there.
