@@ -289,7 +289,7 @@ With one descriptor per ring, as before, the same 16-token runs dispatch in plai
 
 The checks of the descriptor at the FIFO output take two registered stages, and they restart whenever the output changes or an abort arrives. The first registers the descriptor-only checks (opcode, qtok, range, new rows against qpos0, alignment, copy line counts against half a frame). The second adds the slot checks (slot codes, head dimension against ``MAX_HEAD_DIM``, ``G*qtok <= 64``, new rows inside the range, generation) and the hazard check against the job table, and registers the result as the offered head. The second stage also registers the descriptor's slot fields (202 bits), and a grant takes them from there together with the checked status. The second stage is loaded in every cycle, also while an offered head waits for a context, a job-table entry or its turn, so a grant uses the slot and generation of the cycle before it however long the head has waited. The register bank updates a committed slot at the edge that ends the first access cycle of the COMMIT transfer, one edge before the transfer ends, so a grant at the edge that ends the transfer still uses the old slot and a grant at any later edge the new one. An abort request reaches the rings and the job table through one more register for the same reason: a grant at the edge that ends the ABORT transfer dispatches normally, and the abort applies from the next cycle. A rejected descriptor (bad descriptor, stale slot, unreadable descriptor, aborted) is dispatched as a reject that takes a job-table entry and completes at once.
 
-``sk_queue_dispatch`` runs ``sk_wrr_arb`` over the rings whose head is offered and whose resources are free. It leaves one idle cycle after a grant, which lets the ring checks see the new table entry. A ring offers its next head three cycles after its grant, one cycle later than the dispatcher could grant again. To let the ring keep its turn, the dispatcher grants nothing while the ring that ``sk_wrr_arb`` reports as the turn holder raises ``checking``. A ring raises ``checking`` while a head is in its two check stages and the ring could then offer it (CTRL.ENABLE set and PAUSE clear, or the head inside an abort's range, and not stopped by a drain). A turn holder with an empty FIFO raises no ``checking``, so another ring can be granted and take the turn. ``checking`` is also low in the cycle of an abort request, which restarts the checks, so a wait lasts at most two cycles. Only one attention dispatch is in flight at a time, and a context stays reserved from its grant until the store shows it taken. Commands and invalidations leave through registered ``cmd`` and ``inval`` requests.
+``sk_queue_dispatch`` runs ``sk_wrr_arb`` over the rings whose head is offered and whose resources are free. It leaves one idle cycle after a grant, which lets the ring checks see the new table entry. A ring offers its next head three cycles after its grant, one cycle later than the dispatcher could grant again. To let the ring keep its turn, the dispatcher grants nothing while the ring that ``sk_wrr_arb`` reports as the turn holder raises ``checking``. A ring raises ``checking`` while a head is in its two check stages and the ring could then offer it (CTRL.ENABLE set and PAUSE clear, or the head inside an abort's range, and not stopped by a drain). A turn holder with an empty FIFO raises no ``checking``, so another ring can be granted and take the turn. ``checking`` is also low in the cycle of an abort request, which restarts the checks, so a wait lasts at most two cycles. Only one attention dispatch is in flight at a time, and a context stays reserved from its grant until the store shows it taken. No head of any kind is granted during that hand-over, because a command, an invalidation or a rejected head granted then would end the turn of a ring whose next attention head waits only for the hand-over. Commands and invalidations leave through registered ``cmd`` and ``inval`` requests.
 
 The job table holds per entry the kind, the record fields, the completion flags (output, append, copy, invalidation), the sequence key and the context. An entry is complete when its kind's events have arrived. The six event sources are sampled together in each cycle, and within a cycle the earlier source in the order fetch, decoder 0, decoder 1, append, finalize, store wins a first error. Each entry counts its cycles from the grant, which gives the record's cycle count. The status of an entry is frozen once its record write starts, so the record and the error registers always report the same status.
 
