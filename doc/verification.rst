@@ -1101,7 +1101,7 @@ The table gives the last ``make sweep`` result of every point. A point passes wh
 
 ``make sweep SWEEP_SIM_JOBS=2`` ran on f9fb424 from 13:22 to 14:42 UTC and passed all ten points in 4,757 s, each point's build included, on an 8-core machine shared with unit synthesis, a layout, the regression and the mutant run (load average 8 to 20). A point took 444 s (LANES=64) to 1,395 s (MAX_HEAD_DIM=128) of wall time. The run before it, on 22af40f, took 62 minutes and also passed every point.
 
-The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs twenty-two top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
+The smallest build (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16) runs twenty-four top-level cases in every ``make test`` and all of them in ``make test-small``. LANES=512, MAX_HEAD_DIM=256, MAX_BURSTS=8 and BTC_ENTRIES=256 are the default build.
 
 Smallest-build runs
 ~~~~~~~~~~~~~~~~~~~
