@@ -118,32 +118,28 @@ On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutan
 
 Two runs of `.ci/run` on two cores (`taskset -c 6,7`, so that it sees two cores, in a fresh clone with an empty HOME, 2026-12-21) were made while other runs used the remaining six cores. On b685466, before the top-level cases of `test_config_race.py`, `test_ring_control.py`, `test_fence_load.py`, `test_bus_errors.py` and `test_codec_limits.py`, it passed in 2,643 s (44 minutes): `make lint` 55 s, `make elab` 166 s, `make formal` 102 s, `make mutants` 484 s (14 rows and the 6 proofs), `make test` 279 passed and 1 expected failure. On 5b683b6, with those five files, it took 3,180 s (53 minutes): `make lint` 63 s, `make elab` 180 s, `make formal` 115 s, `make mutants` 482 s, and `make test` 345 passed, 1 expected failure and 1 failure, `test_bus_errors[default-query_and_new_row_errors]`, the read fault that dbd442c fixed afterwards. The files added after 5b683b6 (`test_shape_limits.py`, `test_cross_cases.py`, the hostile mix seeds and `test_gate_level.py`) add about 630 s of single-core time by the times of their own runs, about 5 minutes on two cores, which was not measured.
 
-The last local run of `.ci/run`, on 88c75f1 (2026-12-22, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,063 s (18 minutes): `make lint` in 192 s, `make elab` in 336 s, `make formal` (20 of 20 proofs) in 49 s and `make mutants` (33 rows killed, all 6 equivalence proofs passing) in 245 s on three cores, and `make test` (431 passed, 3 expected failures, 935 s of pytest after the builds) on five. The commits after 88c75f1 change only documents. The run before it, on the same RTL with the job-table proof not yet given the assumption that the Q store sends only error events, failed `make formal` on that proof and passed everything else.
-
-An earlier local run of `.ci/run`, on c18356b (2026-12-21, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,032 s (17 minutes): `make lint` in 221 s, `make elab` in 463 s, `make formal` (20 of 20 proofs) in 62 s and `make mutants` (27 rows killed, all 6 equivalence proofs passing) in 279 s on three cores, and `make test` (373 passed, 1 expected failure, 852 s of pytest after the builds) on five. The commits after c18356b change only documents. The run before it, on 3db7288 with six cores and a machine shared with a gate-level simulation, passed in 1,920 s.
-
-The local run of `.ci/run` on a4399e1 (2026-12-21, a fresh clone with an empty HOME, 8 cores with no other work) passed in 1,244 s: `make lint` in 226 s, `make elab` in 555 s, `make formal` (20 of 20 proofs) in 75 s and `make mutants` (26 rows killed, all 6 equivalence proofs passing) in 383 s on three cores, and `make test` (279 passed, 1 expected failure, 648 s of pytest after the builds) on five. The run before it, on e7d2b89 with the machine shared at first with the release checks, passed in 1,893 s. That run predates every case added since release 1.0.
+The last local run of `.ci/run`, on 680f41a (2026-12-23, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,071 s (18 minutes): `make lint` in 161 s, `make elab` in 367 s, `make formal` (20 of 20 proofs) in 52 s and `make mutants` (35 rows killed, all 7 equivalence proofs passing) in 250 s on three cores, and `make test` (450 passed, 5 expected failures, 950 s of pytest after the builds) on five. The commits after 680f41a change only documents and the recorded mutant results.
 
 ## Measured results
 
 ### Targets
 
-`make targets` on f9fb424 (2026-12-21, seed 1, default build, 180-cycle memory latency with reordering across IDs) printed these figures as `FIGURE:` lines. `make test` prints the same lines.
+`make test` in the local `.ci/run` on 680f41a (2026-12-23, seed 1, default build, 180-cycle memory latency with reordering across IDs) printed these figures as `FIGURE:` lines. `make targets` runs the same cases and prints the same lines.
 
 | Measurement | Target | Measured |
 |---|---|---|
-| Read port utilization, decode BF16, D=128, G=8, P=16, 1,024-token contexts, 8 sequences on 2 queues | at least 85% per port | 98.1% (port 0), 98.1% (port 1) |
-| The same run with one page in 16 migrated and invalidated | at least 75%, outputs bit-identical | 82.2% and 91.3%, outputs bit-identical to the run without migration (97.9% and 97.8%) |
-| The same decode with 128-token contexts | reported | 68.0% and 68.7% |
-| The same decode at D=64, G=8 | reported | 85.1% and 85.6% |
-| Fence latency during the migration run, descriptor to record | reported | 220 to 1,227 cycles (mean 488) |
-| LSE error against FP64, 1,024-token contexts, 256 / 192 / 128 rows at D=64 / 128 / 256 per data kind, inputs within the stated domain | at most 2^-12 | worst 2^-17.73 (D=64, outlier channel), 2^-19.59 to 2^-19.88 with Gaussian data |
+| Read port utilization, decode BF16, D=128, G=8, P=16, 1,024-token contexts, 8 sequences on 2 queues | at least 85% per port | 97.2% (port 0), 97.2% (port 1) |
+| The same run with one page in 16 migrated and invalidated | at least 75%, outputs bit-identical | 81.4% and 90.5%, outputs bit-identical to the run without migration (97.5% and 97.5%) |
+| The same decode with 128-token contexts | reported | 66.6% and 67.2% |
+| The same decode at D=64, G=8 | reported | 87.9% and 88.4% |
+| Fence latency during the migration run, descriptor to record | reported | 13 to 791 cycles (mean 442) |
+| LSE error against FP64, 1,024-token contexts, 256 / 192 / 128 rows at D=64 / 128 / 256 per data kind, inputs within the stated domain | at most 2^-12 | worst 2^-17.73 (D=64, outlier channel), at most 2^-19.59 with Gaussian data |
 | Per-row relative L2 error against FP64, worst row at D=64 / 128 / 256, Gaussian data, the same contexts and rows | at most 2^-9 | 2^-8.85 / 2^-8.92 / 2^-9.05 (missed at D=64 and 128, see Known issues) |
 | The same, data with an outlier channel | at most 2^-9 | 2^-8.21 / 2^-8.25 / 2^-8.21 (missed) |
 | Rows above 2^-9, Gaussian / outlier channel, D=64 / 128 / 256 | reported | 4.30% / 1.04% / 0%, 20.31% / 13.54% / 26.56% |
 | Clock | 360 MHz on ASAP7 | met before placement at the default build, see Timing. Not met after layout, because `sk_top` has not been laid out |
 
-In every accuracy case the engine's worst rows are those of the FP64 result rounded to BF16 on the same inputs, and the engine's own distance to that rounded result is at most 2^-9.27. The 512 multiply-accumulates per cycle are those of the default build (LANES=512). `test_feature_cases.py` (`page_decode_rate`) measured 31.94 to 32.00 elements per cycle per port for BF16, FP8 and compressed pages.
+In every accuracy case the engine's worst rows are those of the FP64 result rounded to BF16 on the same inputs, and the engine's own distance to that rounded result is at most 2^-9.27. The 512 multiply-accumulates per cycle are those of the default build (LANES=512). `test_feature_cases.py` (`page_decode_rate`) measured 31.94 to 32.00 elements per cycle per port for BF16, FP8 and compressed pages in the same run.
 
 ### Timing
 
@@ -198,7 +194,7 @@ The checks below ran on 2026-12-21 on one 8-core machine shared by all of them, 
 | `make regress SEEDS=20` | 40 of 40 seeds passed, 20 on each build at three times the CI length, 4,896 s at three jobs |
 | `make sweep` | all ten points passed, bit-identical to the default build and the model, 4,757 s |
 | `make mutants MUTANT_BUDGET=` | every one of the 100 rows ran, with the limit per mutant raised from 900 s to 1,800 s for the loaded machine: 94 killed, 6 proved equivalent, none survived (`doc/formal.rst`, Mutant results) |
-| `make targets` | as in Targets above, the L2 row target missed as listed |
+| `make targets` | utilization 98.1% on each port, 82.2% and 91.3% with migration and bit-identical outputs, the LSE target met and the L2 row target missed, on 32-token accuracy rows. The Targets table above gives the figures of 680f41a, at 1,024 tokens |
 | `make synth-units` | every unit and arithmetic cell, 7,949 s at two jobs: every design meets setup at WC, five miss hold at BC before placement (Timing) |
 | `make synth` | the smallest build on f9fb424 meets setup with 902.2 ps and misses hold by 1.3 ps. The default build is the run of 727dd84, whose sources are those of f9fb424 (Timing) |
 | `make layout` | `sk_regs` on bdd85a0 (RTL of f9fb424): every net routed, no router DRC violation, positive slack at WC and BC |
@@ -237,4 +233,3 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - `.ci/run` on two cores was last measured on 5b683b6 at 53 minutes, within the aim of 60. The files added since then include `test_read_ahead.py`, `test_command_errors.py`, `test_abort_cases.py`, `test_abort_write_hold.py`, `test_record_errors.py` and `test_dispatch_rules.py`, whose items alone take about 1,100 s by `dv/durations.txt`, so the two-core run is expected to exceed 60 minutes, though not the 120 minutes that CI allows. It was not measured on the final commit.
 - `weight_shares_long_jobs` (weighted shares with 1,024-token jobs over 210 dispatches per weight set) runs in `make regress` only, not in `make test`, because it simulates about 1.8 million cycles (1,199 s on the default build and 1,620 s on the smallest, on a loaded machine). A window shorter than about 160 dispatches cannot hold the 5-point share for weights 1, 2, 4 and 8, because the last round of the weight-8 ring is partial. It passed on both builds on 93f85d3.
 - The specification gives no number of dispatches over which the weighted share is taken, and does not say how soon a drain of an empty ring ends or whether PAUSE holds back a descriptor at HEAD whose read failed (`turn_kept_after_rejected_head` accepts either). The cases take 210 dispatches, compare only the first eight dispatches of `round_robin_turns` with a fixed order, and accept an empty-ring drain that ends before a later PAUSE write. `pause_write_edge` requires a held job to be dispatched exactly at the edge of the write that clears PAUSE, which is stricter than the specification. The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the bus log shows the reads, and the rule that a descriptor completed without dispatch uses up a turn is checked for rejected and unreadable descriptors but not for aborted ones.
-- `dv/durations.txt` was regenerated from the `make test` of a local `.ci/run` on a machine shared with a synthesis run, not on an idle machine. No top-level item took more than 122 s there.
