@@ -543,21 +543,19 @@ Rows 127 to 132, 140 to 142 and 147 to 153 are not drawn. Each puts back, as a o
 Mutant results
 --------------
 
-The table holds 123 rows, 110 drawn and 13 fault rows. Every row ran on the RTL and tests
-of ``192ac4d`` from 2026-12-22 23:32 to 2026-12-23 00:12 UTC, with
-``python3 scripts/mutants.py run --jobs 2 --top --unit <unit>`` for each unit in turn and
-``SK_BUILD_JOBS=1``. Without ``--unit`` this is ``make mutants MUTANT_BUDGET= MUTANT_JOBS=2``.
-The run was split by unit so that each unit's results were written as it ended, and every
-call passed. 116 rows are killed, 7 are proved equivalent, none survives and none is
-waived. Each killed row failed the test cited in its row. The 7 proved rows passed their
-tests, and their cited proofs passed. Row 80, whose proof holds only under a condition,
-also ran the top-level selection and survived it.
+The table holds 126 rows, 110 drawn and 16 fault rows. Every row ran on the RTL and tests
+of ``680f41a`` on 2026-12-23 from 01:20 to 01:39 UTC with
+``python3 scripts/mutants.py run --jobs 6 --top``, which is ``make mutants MUTANT_BUDGET=
+MUTANT_JOBS=6``, and the run passed. 119 rows are killed, 7 are proved equivalent, none
+survives and none is waived. Each killed row failed the test cited in its row. The 7
+proved rows passed their tests, and their cited proofs passed. Row 80, whose proof holds
+only under a condition, also ran the top-level selection and survived it. The machine was
+shared with a run of ``.ci/run`` on two cores, so the run took about 40% more test time
+than the rows' recorded times. The ``seconds`` column keeps the recorded times, the last
+run of each row alone or at two jobs, because CI picks its share by them.
 
-The CI share then ran on the same RTL and tests from 00:15 to 00:23 UTC with
-``python3 scripts/mutants.py run --jobs 2 --budget 300``, which is ``make mutants
-MUTANT_JOBS=2``. It took the 30 rows that were quickest in the run above, and all 30 were
-killed. All 7 cited proofs passed. The ``seconds`` column holds the time of each row's last
-run.
+The CI share of ``make mutants`` (35 rows at ``MUTANT_BUDGET=240`` on three jobs, all
+killed, and all 7 cited proofs passing) ran in the local ``.ci/run`` on the same commit.
 
 .. list-table::
    :header-rows: 1
@@ -570,8 +568,8 @@ run.
      - Survived
    * - append
      - 10
-     - 1
-     - 11
+     - 2
+     - 12
      - 0
      - 0
    * - arith
@@ -606,8 +604,8 @@ run.
      - 0
    * - queue
      - 9
-     - 4
-     - 12
+     - 6
+     - 14
      - 1
      - 0
    * - regs
@@ -642,8 +640,8 @@ run.
      - 0
    * - all
      - 110
-     - 13
-     - 116
+     - 16
+     - 119
      - 7
      - 0
 
