@@ -193,7 +193,7 @@ The checks below ran on 2026-12-21 on one 8-core machine shared by all of them, 
 | `make test-small` | 69 of 69 items passed (67 top-level cases and mix seeds 1 and 2 on the smallest build), 1,309 s at two jobs |
 | `make regress SEEDS=20` | 40 of 40 seeds passed, 20 on each build at three times the CI length, 4,896 s at three jobs |
 | `make sweep` | all ten points passed, bit-identical to the default build and the model, 4,757 s |
-| `make mutants MUTANT_BUDGET=` | 100 rows ran on f9fb424 (94 killed, 6 proved equivalent), but 14 of the first draw's rows had been moved out of that table without a run and replaced by new draws. The 13 whose lines remain are back in the table, two of them pruned because they do not build, and the whole table of 126 rows ran on 680f41a: 119 killed, 7 proved equivalent, none survived, none waived (`doc/formal.rst`, Mutant results) |
+| `make mutants MUTANT_BUDGET=` | 100 rows ran on f9fb424 (94 killed, 6 proved equivalent), but 14 of the first draw's rows had been moved out of that table without a run and replaced by new draws. The 13 whose lines remain were put back and ran, and 11 of them stay (the other two do not build and are pruned). The whole table of 126 rows ran on 680f41a: 119 killed, 7 proved equivalent, none survived, none waived (`doc/formal.rst`, Mutant results) |
 | `make targets` | utilization 98.1% on each port, 82.2% and 91.3% with migration and bit-identical outputs, the LSE target met and the L2 row target missed, on 32-token accuracy rows. The Targets table above gives the figures of 680f41a, at 1,024 tokens |
 | `make synth-units` | every unit and arithmetic cell, 7,949 s at two jobs: every design meets setup at WC, five miss hold at BC before placement (Timing) |
 | `make synth` | the smallest build on f9fb424 meets setup with 902.2 ps and misses hold by 1.3 ps. The default build is the run of 727dd84, whose sources are those of f9fb424 (Timing) |
