@@ -116,7 +116,7 @@ The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, 
 
 On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutants one after another on three eighths of the cores and `make test` beside them on the rest. With fewer cores it runs those four first and then `make test`, each on every core. `make test` starts the work units with the longest recorded times first, and `make mutants` runs the rows whose recorded times add up to 720 s, with every cited equivalence proof. On fewer than four cores `.ci/run` leaves out two parts so that it stays near an hour: `make lint` and `make elab` take the two shipped builds only, and the ten sweep points run in `make lint-sweep` and `make elab-sweep`. The mutant rows are chosen to add up to 720 s times the cores over eight (180 s on two cores), and `make mutants MUTANT_BUDGET=` runs the rest. `make test` runs in full on every machine. Coverage is not part of CI, because its instrumented builds and runs take over two hours on 8 cores (see Known issues). The checks that repeat in full outside CI are in the release checks table below.
 
-Two runs of `.ci/run` on two cores (`taskset -c 6,7`, so that it sees two cores, in a fresh clone with an empty HOME, 2026-12-21) were made while other runs used the remaining six cores. On b685466, before the top-level cases of `test_config_race.py`, `test_ring_control.py`, `test_fence_load.py`, `test_bus_errors.py` and `test_codec_limits.py`, it passed in 2,643 s (44 minutes): `make lint` 55 s, `make elab` 166 s, `make formal` 102 s, `make mutants` 484 s (14 rows and the 6 proofs), `make test` 279 passed and 1 expected failure. On 5b683b6, with those five files, it took 3,180 s (53 minutes): `make lint` 63 s, `make elab` 180 s, `make formal` 115 s, `make mutants` 482 s, and `make test` 345 passed, 1 expected failure and 1 failure, `test_bus_errors[default-query_and_new_row_errors]`, the read fault that dbd442c fixed afterwards. The files added after 5b683b6 (`test_shape_limits.py`, `test_cross_cases.py`, the hostile mix seeds and `test_gate_level.py`) add about 630 s of single-core time by the times of their own runs, about 5 minutes on two cores, which was not measured.
+A run of `.ci/run` on two cores (`taskset -c 6,7`, so that it sees two cores, in a fresh clone of 680f41a with an empty HOME, 2026-12-23) passed in 2,801 s (47 minutes) while the full mutant table and then `make test-small` and `make regress` used the other six cores: `make lint` 42 s, `make elab` 104 s, `make formal` 71 s, `make mutants` 277 s (the two-core share of rows and the 7 proofs), and `make test` 450 passed and 5 expected failures (2,051 s of pytest).
 
 The last local run of `.ci/run`, on 680f41a (2026-12-23, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,071 s (18 minutes): `make lint` in 161 s, `make elab` in 367 s, `make formal` (20 of 20 proofs) in 52 s and `make mutants` (35 rows killed, all 7 equivalence proofs passing) in 250 s on three cores, and `make test` (450 passed, 5 expected failures, 950 s of pytest after the builds) on five. The commits after 680f41a change only documents and the recorded mutant results.
 
@@ -229,7 +229,6 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - `make elab` keeps the hierarchy for the two shipped builds only, so a multiply driven net that exists only at a sweep point would not be found. The hierarchical read uses the behavioural RAM models, where synthesis reads the macros as black boxes.
 - The random mix brackets the record's cycles field from the bus, because dispatch and the hand-over to the write master cannot be seen at the ports, and it allows 2 cycles at each end. Commands, rejected descriptors and jobs aborted before dispatch have only the upper bound. A replay of an aborted job on an FP8 sequence is compared with the model at its replay only, because a repeated append may quantize its rows with another slot's scales.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- Release 1.1 has not been made. The work since release 1.0 passed its own cases, the files that exercise its units and `make test` (see Continuous integration), but `make test-small`, `make sweep`, `make regress SEEDS=50` on both builds and `PROFILE=hostile SEEDS=20`, the full mutant table, `make targets`, `make synth-units`, `make synth` of the smallest build and `make coverage` were not run on one commit that holds it.
-- `.ci/run` on two cores was last measured on 5b683b6 at 53 minutes, within the aim of 60. The files added since then include `test_read_ahead.py`, `test_command_errors.py`, `test_abort_cases.py`, `test_abort_write_hold.py`, `test_record_errors.py` and `test_dispatch_rules.py`, whose items alone take about 1,100 s by `dv/durations.txt`, so the two-core run is expected to exceed 60 minutes, though not the 120 minutes that CI allows. It was not measured on the final commit.
-- `weight_shares_long_jobs` (weighted shares with 1,024-token jobs over 210 dispatches per weight set) runs in `make regress` only, not in `make test`, because it simulates about 1.8 million cycles (1,199 s on the default build and 1,620 s on the smallest, on a loaded machine). A window shorter than about 160 dispatches cannot hold the 5-point share for weights 1, 2, 4 and 8, because the last round of the weight-8 ring is partial. It passed on both builds on 93f85d3.
+- Release 1.1 has not been made. On the RTL of 680f41a, `.ci/run` passed on eight and on two cores, the whole mutant table ran (119 killed, 7 proved equivalent), `make test-small` passed (221 items, 659 s at four jobs, on 0dff3aa, whose RTL and tests are those of 680f41a) and `weight_shares_long_jobs` passed on both builds (1,712 s, on 0dff3aa). `make sweep`, `make regress SEEDS=50` on both builds and `PROFILE=hostile SEEDS=20`, `make synth-units`, `make synth` of either build, `make gls` and `make coverage` were not run on this RTL, and the dispatcher and append-engine changes since b6b0fa5 have not been synthesized.
+- `weight_shares_long_jobs` (weighted shares with 1,024-token jobs over 210 dispatches per weight set) runs in `make regress` only, not in `make test`, because it simulates about 1.8 million cycles (1,199 s on the default build and 1,620 s on the smallest, on a loaded machine). A window shorter than about 160 dispatches cannot hold the 5-point share for weights 1, 2, 4 and 8, because the last round of the weight-8 ring is partial. It passed on both builds on 0dff3aa.
 - The specification gives no number of dispatches over which the weighted share is taken, and does not say how soon a drain of an empty ring ends or whether PAUSE holds back a descriptor at HEAD whose read failed (`turn_kept_after_rejected_head` accepts either). The cases take 210 dispatches, compare only the first eight dispatches of `round_robin_turns` with a fixed order, and accept an empty-ring drain that ends before a later PAUSE write. `pause_write_edge` requires a held job to be dispatched exactly at the edge of the write that clears PAUSE, which is stricter than the specification. The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the bus log shows the reads, and the rule that a descriptor completed without dispatch uses up a turn is checked for rejected and unreadable descriptors but not for aborted ones.
