@@ -332,7 +332,8 @@ module sk_gls_reset_tb;
     apb_read(12'h008, 32'h0, 1'b0, "CTRL");
     apb_read(12'h020, 32'h0, 1'b0, "IRQ_STATUS");
     apb_read(12'h11C, 32'h8, 1'b0, "ring 0 STATUS");
-    apb_read(12'h030, 32'h0, 1'b1, "unmapped");
+    apb_read(12'h030, 32'h0, 1'b0, "ERR_SLOT");
+    apb_read(12'h034, 32'h0, 1'b1, "unmapped");
 
     // Idle until the end of the check
     while (cycle < reset_cycles + check_cycles) next_cycle;
