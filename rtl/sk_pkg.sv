@@ -102,23 +102,23 @@ package sk_pkg;
   // Page formats (block-table entry and slot)
   typedef enum logic [1:0] {
     FMT_BF16 = 2'd0,
-    FMT_FP8 = 2'd1,
+    FMT_FP8  = 2'd1,
     FMT_COMP = 2'd2,
     FMT_RSVD = 2'd3
   } sk_format_e;
 
   // Slot size codes
   typedef enum logic [1:0] {
-    HD_64 = 2'd0,
-    HD_128 = 2'd1,
-    HD_256 = 2'd2,
+    HD_64   = 2'd0,
+    HD_128  = 2'd1,
+    HD_256  = 2'd2,
     HD_RSVD = 2'd3
   } sk_head_dim_e;
 
   typedef enum logic [1:0] {
-    PG_16 = 2'd0,
-    PG_32 = 2'd1,
-    PG_64 = 2'd2,
+    PG_16   = 2'd0,
+    PG_32   = 2'd1,
+    PG_64   = 2'd2,
     PG_RSVD = 2'd3
   } sk_page_e;
 
@@ -344,8 +344,8 @@ package sk_pkg;
   // Head dimension in elements
   function automatic int unsigned head_dim_elems(sk_head_dim_e code);
     case (code)
-      HD_64: return 64;
-      HD_128: return 128;
+      HD_64:   return 64;
+      HD_128:  return 128;
       default: return 256;
     endcase
   endfunction
@@ -353,8 +353,8 @@ package sk_pkg;
   // Page size in tokens
   function automatic int unsigned page_tokens(sk_page_e code);
     case (code)
-      PG_16: return 16;
-      PG_32: return 32;
+      PG_16:   return 16;
+      PG_32:   return 32;
       default: return 64;
     endcase
   endfunction

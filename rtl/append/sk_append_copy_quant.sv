@@ -25,7 +25,7 @@ module sk_append_copy_quant
 
   // Quantize each element and read the stored code back as BF16
   for (genvar e = 0; e < ELEMS_PER_BEAT; e++) begin : g_lane
-    logic             stage_valid;
+    logic              stage_valid;
     logic [BF16_W-1:0] stage_value;
     logic [FP32_W-1:0] stage_scale;
     logic [ FP8_W-1:0] code;

@@ -54,7 +54,9 @@ module sk_bf16_round_chk
   // A reset drops the vectors in flight, so no output follows within LATENCY edges of it
   a_latency_backward :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      out_valid |-> past_valid && $past(in_valid, LATENCY));
+      out_valid |-> past_valid && $past(
+      in_valid, LATENCY
+  ));
 
   // Result encoding
   a_no_subnormal :
@@ -74,8 +76,9 @@ module sk_bf16_round_chk
 
   // Sign of a number result
   a_sign :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
-      out_valid && (out_result != QNAN) |-> (out_sign == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
+      past_valid
+  )) out_valid && (out_result != QNAN) |-> (out_sign == $past(
       in_a.sign, LATENCY
   )));
 

@@ -66,7 +66,9 @@ module sk_bt_walker_chk
       .past_valid(past_valid)
   );
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Line reads
   assert_line_held :

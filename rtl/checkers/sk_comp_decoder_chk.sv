@@ -55,7 +55,9 @@ module sk_comp_decoder_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Check handshakes
   sk_handshake_chk #(

@@ -24,7 +24,9 @@ module sk_comp_word_fifo_chk #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Check occupancy
   assert_count_bound :

@@ -21,7 +21,7 @@ module sk_fifo_chk #(
   logic [CountWidth-1:0] count_expected;
 
   // Judge nothing across a reset
-  logic past_valid;
+  logic                  past_valid;
 
   sk_reset_chk u_reset_chk (
       .clk       (clk),
@@ -32,7 +32,9 @@ module sk_fifo_chk #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;

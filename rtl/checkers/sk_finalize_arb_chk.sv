@@ -56,7 +56,9 @@ module sk_finalize_arb_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Client handshakes
   for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_client
@@ -246,7 +248,9 @@ module sk_finalize_arb_chk
   assert_record_aw_ready :
   assert property (disable iff (!rst_n || !$sampled(
       rst_n
-  ) || !$sampled(past_valid)) record_early || client_aw_ready[RecordClient])
+  ) || !$sampled(
+      past_valid
+  )) record_early || client_aw_ready[RecordClient])
   else $error("record client saw AW back-pressure without offering early");
 
   // Backpressure on every client, written out because a generate loop shares one point

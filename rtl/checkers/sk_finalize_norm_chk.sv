@@ -29,7 +29,9 @@ module sk_finalize_norm_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Buffer accounting
   assert_free_bound :

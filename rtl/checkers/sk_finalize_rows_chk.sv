@@ -26,7 +26,9 @@ module sk_finalize_rows_chk (
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Both paths and the row delay line agree with the cell latencies
   assert_scale_aligned :

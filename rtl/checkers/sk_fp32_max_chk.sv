@@ -41,7 +41,9 @@ module sk_fp32_max_chk
   // A reset drops the vectors in flight, so no output follows within LATENCY edges of it
   a_latency_backward :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      out_valid |-> past_valid && $past(in_valid, LATENCY));
+      out_valid |-> past_valid && $past(
+      in_valid, LATENCY
+  ));
 
   // Result encoding
   a_no_subnormal :
@@ -59,9 +61,9 @@ module sk_fp32_max_chk
   endfunction
 
   a_selects_operand :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
-      out_valid && (out_result != FP32_QNAN) |->
-      (out_result == flush(
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
+      past_valid
+  )) out_valid && (out_result != FP32_QNAN) |-> (out_result == flush(
       $past(in_a, LATENCY)
   )) || (out_result == flush(
       $past(in_b, LATENCY)

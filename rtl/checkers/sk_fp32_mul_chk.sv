@@ -44,7 +44,9 @@ module sk_fp32_mul_chk
   // A reset drops the vectors in flight, so no output follows within LATENCY edges of it
   a_latency_backward :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      out_valid |-> past_valid && $past(in_valid, LATENCY));
+      out_valid |-> past_valid && $past(
+      in_valid, LATENCY
+  ));
 
   // Result encoding
   a_no_subnormal :
@@ -58,9 +60,9 @@ module sk_fp32_mul_chk
 
   // Sign of a number result
   a_sign :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_valid))
-      out_valid && (out_result != FP32_QNAN) |->
-      (out_result.sign == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
+      past_valid
+  )) out_valid && (out_result != FP32_QNAN) |-> (out_result.sign == $past(
       in_a.sign ^ in_b.sign, LATENCY
   )));
 

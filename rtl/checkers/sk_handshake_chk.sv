@@ -22,7 +22,9 @@ module sk_handshake_chk #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Hold offer until taken
   assert_valid_held :

@@ -64,7 +64,9 @@ module sk_kv_fetch_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   for (genvar port = 0; port < 2; port++) begin : g_port
     // Read address channel

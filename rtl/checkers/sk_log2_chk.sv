@@ -43,7 +43,9 @@ module sk_log2_chk
   // A reset drops the vectors in flight, so no output follows within LATENCY edges of it
   a_latency_backward :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      out_valid |-> past_valid && $past(in_valid, LATENCY));
+      out_valid |-> past_valid && $past(
+      in_valid, LATENCY
+  ));
 
   // Result encoding
   a_no_subnormal :

@@ -53,7 +53,9 @@ module sk_page_decoder_chk
       .past_valid(past_valid)
   );
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   logic beat_take;
   logic elem_take;

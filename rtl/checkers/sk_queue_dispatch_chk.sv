@@ -27,7 +27,9 @@ module sk_queue_dispatch_chk
       .past_valid(past_valid)
   );
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Grants
   assert_grant_onehot :

@@ -53,7 +53,9 @@ module sk_queue_mgr_chk
       .past_valid(past_valid)
   );
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Offers are held until taken
   sk_handshake_chk #(

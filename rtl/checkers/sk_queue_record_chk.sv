@@ -31,7 +31,9 @@ module sk_queue_record_chk
       .past_valid(past_valid)
   );
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Ring space and responses
   assert_not_full :

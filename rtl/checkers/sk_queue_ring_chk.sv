@@ -47,7 +47,9 @@ module sk_queue_ring_chk
       .past_valid(past_valid)
   );
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Reads in flight, kept here from the issues and returns
   logic     [  AheadWidth-1:0]            in_flight;

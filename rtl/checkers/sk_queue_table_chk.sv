@@ -34,7 +34,9 @@ module sk_queue_table_chk
       .past_valid(past_valid)
   );
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Entry life cycle
   assert_alloc_free :

@@ -96,7 +96,9 @@ module sk_regs_chk
   // Compare only with a generation sampled out of reset
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     assert_generation_step :
-    assert property (disable iff (!rst_n || !$sampled(past_valid)) generation[s] != $past(
+    assert property (disable iff (!rst_n || !$sampled(
+        past_valid
+    )) generation[s] != $past(
         generation[s]
     ) |-> generation[s] == $past(
         generation[s]

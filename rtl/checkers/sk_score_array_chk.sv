@@ -48,7 +48,9 @@ module sk_score_array_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // K stream handshake
   sk_handshake_chk #(

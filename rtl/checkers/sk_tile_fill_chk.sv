@@ -36,7 +36,9 @@ module sk_tile_fill_chk #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   assign written_here = write_buffer ? written_1 : written_0;
 

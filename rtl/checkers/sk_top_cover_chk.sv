@@ -25,7 +25,9 @@ module sk_top_cover_chk
       .past_valid(past_valid)
   );
 
-  default disable iff (!rst_n || !$sampled(past_valid));
+  default disable iff (!rst_n || !$sampled(
+      past_valid
+  ));
 
   // Ring control against the state of the ring's jobs
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue

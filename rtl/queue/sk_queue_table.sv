@@ -113,19 +113,19 @@ module sk_queue_table
 
   // Entry state
   for (genvar entry = 0; entry < JOBS; entry++) begin : g_entry
-    logic                     allocated;
-    logic                     starting;
-    logic                     hit_inval;
-    logic                     running;
-    sk_status_e               status_next;
-    logic                     error_seen;
-    logic                     store_matches;
-    logic [EVENT_SOURCES-1:0] event_here;
+    logic                           allocated;
+    logic                           starting;
+    logic                           hit_inval;
+    logic                           running;
+    sk_status_e                     status_next;
+    logic                           error_seen;
+    logic                           store_matches;
+    logic       [EVENT_SOURCES-1:0] event_here;
 
     assign allocated = alloc_valid && alloc_entry == JOB_W'(entry);
-    assign starting  = record_start && record_start_entry == JOB_W'(entry);
+    assign starting = record_start && record_start_entry == JOB_W'(entry);
     assign hit_inval = inval_done_valid && inval_done_job == JOB_W'(entry);
-    assign running   = in_use[entry] && !complete[entry] && !writing[entry];
+    assign running = in_use[entry] && !complete[entry] && !writing[entry];
 
     // Select the events of this entry
     // A query read error of a job with an empty range can return after its record, when the
