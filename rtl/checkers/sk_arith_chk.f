@@ -1,3 +1,4 @@
+sk_arith_reset_chk.sv
 sk_fp32_add_chk.sv
 sk_fp32_mul_chk.sv
 sk_fp32_max_chk.sv

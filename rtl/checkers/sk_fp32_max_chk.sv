@@ -18,19 +18,12 @@ module sk_fp32_max_chk
   logic reset_seen;
   logic past_valid;
 
-  sk_reset_chk #(
-      .DEPTH(0)
+  sk_arith_reset_chk #(
+      .LATENCY(LATENCY)
   ) u_reset_chk (
       .clk       (clk),
       .rst_n     (rst_n),
-      .past_valid(reset_seen)
-  );
-
-  sk_reset_chk #(
-      .DEPTH(LATENCY)
-  ) u_past_chk (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
       .past_valid(past_valid)
   );
 
