@@ -309,9 +309,23 @@ synth:
 
 # Layout with the stock flow, outside the per-landing checks
 # The default is the smallest unit, sk_regs. syn/layout.sh sizes the die from the pin count
-# and the cell area, see Die size and pins in doc/synthesis.rst.
+# and the cell area, see Die size and pins in doc/synthesis.rst. sk_regs is laid out whole.
+# Every other unit has more than 40,000 cells at its default parameters, so it is laid out
+# at the parameters of the smallest build that it takes, as is sk_top.
 LAYOUT_DESIGN ?= sk_regs
-LAYOUT_PARAMS ?= $(if $(filter sk_top,$(LAYOUT_DESIGN)),LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16)
+LAYOUT_PARAMS_sk_regs :=
+LAYOUT_PARAMS_sk_queue_mgr := MAX_HEAD_DIM=64
+LAYOUT_PARAMS_sk_bt_walker := BTC_ENTRIES=16
+LAYOUT_PARAMS_sk_kv_fetch := MAX_BURSTS=1 MAX_HEAD_DIM=64
+LAYOUT_PARAMS_sk_page_decoder := MAX_HEAD_DIM=64
+LAYOUT_PARAMS_sk_qo_store := LANES=64 MAX_HEAD_DIM=64
+LAYOUT_PARAMS_sk_score_array := LANES=64 MAX_HEAD_DIM=64
+LAYOUT_PARAMS_sk_softmax := LANES=64
+LAYOUT_PARAMS_sk_value_array := LANES=64 MAX_HEAD_DIM=64
+LAYOUT_PARAMS_sk_finalize := LANES=64 MAX_HEAD_DIM=64
+LAYOUT_PARAMS_sk_append_copy := MAX_HEAD_DIM=64
+LAYOUT_PARAMS_sk_top := LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16
+LAYOUT_PARAMS ?= $(LAYOUT_PARAMS_$(LAYOUT_DESIGN))
 LAYOUT_BUILD ?= $(BUILD)/layout
 export LAYOUT_BUILD
 
@@ -341,18 +355,30 @@ gls:
 	  --steps "$(GLS_STEPS)" --case $(GLS_CASE) --case-netlist $(GLS_CASE_NETLIST) --memory-limit $(GLS_MEMORY_LIMIT) \
 	  $(if $(GLS_RAM_RANDOM),--ram-random) $(if $(GLS_FLOP_RANDOM),--flop-random)
 
-# Release sign-off outside CI: each design of PNR_DESIGNS laid out to the end, then the
-# smallest build synthesized (reused when its sources are unchanged) and simulated at gate level.
-# sk_top itself is too large to lay out on one machine, see Layout in doc/synthesis.rst.
-PNR_DESIGNS ?= sk_regs
-PNR_GLS_PARAMS := LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16
+# Release sign-off outside CI: every unit laid out to the end, PNR_JOBS at a time with
+# NUM_CORES threads each, then the smallest build synthesized (reused when its sources are
+# unchanged) and simulated at gate level. Every step runs, and the target fails at the end
+# when any of them failed. The page decoder holds the compressed decoder, and sk_top is
+# covered unit by unit, see Layout in doc/synthesis.rst.
+PNR_DESIGNS ?= sk_regs sk_bt_walker sk_queue_mgr sk_qo_store sk_softmax sk_kv_fetch sk_finalize \
+	sk_score_array sk_page_decoder sk_append_copy sk_value_array
+PNR_JOBS ?= 2
+PNR_GLS_PARAMS := $(LAYOUT_PARAMS_sk_top)
 
 pnr:
-	@for design in $(PNR_DESIGNS); do \
-	  echo "pnr: laying out $$design"; \
-	  $(MAKE) --no-print-directory layout LAYOUT_DESIGN=$$design || exit 1; \
-	done
+	@mkdir -p $(LAYOUT_BUILD)
+	@rm -f $(LAYOUT_BUILD)/pnr.failed
+	@started=$$(date +%s); \
+	printf '%s\n' $(PNR_DESIGNS) | xargs -P $(PNR_JOBS) -I{} \
+	  sh -c '$(MAKE) --no-print-directory layout LAYOUT_DESIGN={} > $(LAYOUT_BUILD)/{}.log 2>&1 \
+	    && echo "pnr: {} laid out, every check met" \
+	    || { echo "pnr: {} FAILED, see $(LAYOUT_BUILD)/{}.log"; echo {} >> $(LAYOUT_BUILD)/pnr.failed; }'; \
+	echo "pnr: layouts finished in $$(( $$(date +%s) - started )) s"
 	@echo "pnr: synthesizing sk_top at $(PNR_GLS_PARAMS) for the gate-level checks"
-	@$(MAKE) --no-print-directory synth SYNTH_TOP_PARAMS="$(PNR_GLS_PARAMS)"
-	@$(MAKE) --no-print-directory gls
+	@$(MAKE) --no-print-directory synth SYNTH_TOP_PARAMS="$(PNR_GLS_PARAMS)" || echo synth >> $(LAYOUT_BUILD)/pnr.failed
+	@$(MAKE) --no-print-directory gls || echo gls >> $(LAYOUT_BUILD)/pnr.failed
+	@if [ -s $(LAYOUT_BUILD)/pnr.failed ]; then \
+	  echo "pnr: FAILED: $$(tr '\n' ' ' < $(LAYOUT_BUILD)/pnr.failed)"; \
+	  exit 1; \
+	fi
 	@echo "pnr: every layout of $(PNR_DESIGNS) and the gate-level checks passed"
