@@ -63,6 +63,7 @@ module sk_ram_1r1w #(
   localparam int MacroWidth = ShapeWidth[Shape];
   localparam int MacroAddressWidth = $clog2(MacroDepth);
   localparam int Slices = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int DataCopies = Slices * MacroWidth / WIDTH + 1;
   localparam int Banks = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
 
@@ -92,7 +93,7 @@ module sk_ram_1r1w #(
     logic [            WIDTH-1:0] read_hold;
     logic [            WIDTH-1:0] read_selected;
     logic [Slices*MacroWidth-1:0] padded_write_data;
-    // Padding bits of the last slice are written as zero and never read
+    // Padding bits of the last slice are written with copies of data bits and never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [Slices*MacroWidth-1:0] bank_read_data      [Banks];
     /* verilator lint_on UNUSEDSIGNAL */
@@ -105,12 +106,17 @@ module sk_ram_1r1w #(
       assign macro_read_address = read_address[MacroAddressWidth-1:0];
     end else begin : g_single
       assign write_bank = '0;
-      assign read_bank = '0;
-      assign macro_write_address = MacroAddressWidth'(write_address);
-      assign macro_read_address = MacroAddressWidth'(read_address);
+      assign read_bank  = '0;
+      // Fill the unused row bits with copies of the address on both ports
+      // Constant row bits would need tie cells at the macro pins, which layout
+      // cannot place inside the macro halo.
+      localparam int AddressCopies = (MacroAddressWidth + AddressWidth - 1) / AddressWidth;
+      assign macro_write_address = MacroAddressWidth'({AddressCopies{write_address}});
+      assign macro_read_address  = MacroAddressWidth'({AddressCopies{read_address}});
     end
 
-    assign padded_write_data = (Slices * MacroWidth)'(write_data);
+    // Pad the last slice with copies of the data rather than with constants
+    assign padded_write_data = (Slices * MacroWidth)'({DataCopies{write_data}});
 
     // Place macro array
     for (genvar bank_index = 0; bank_index < Banks; bank_index++) begin : g_bank

@@ -82,6 +82,7 @@ module sk_ram_sp #(
   localparam int MacroWidth = ShapeWidth[Shape];
   localparam int MacroAddressWidth = $clog2(MacroDepth);
   localparam int Slices = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int DataCopies = Slices * MacroWidth / WIDTH + 1;
   localparam int Banks = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
 
@@ -104,7 +105,7 @@ module sk_ram_sp #(
     logic [            WIDTH-1:0] read_hold;
     logic [            WIDTH-1:0] read_selected;
     logic [Slices*MacroWidth-1:0] padded_write_data;
-    // Padding bits of the last slice are written as zero and never read
+    // Padding bits of the last slice are written with copies of data bits and never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [Slices*MacroWidth-1:0] bank_read_data    [Banks];
     /* verilator lint_on UNUSEDSIGNAL */
@@ -115,10 +116,15 @@ module sk_ram_sp #(
       assign macro_address = address[MacroAddressWidth-1:0];
     end else begin : g_single
       assign bank = '0;
-      assign macro_address = MacroAddressWidth'(address);
+      // Fill the unused row bits with copies of the address
+      // Constant row bits would need tie cells at the macro pins, which layout
+      // cannot place inside the macro halo.
+      localparam int AddressCopies = (MacroAddressWidth + AddressWidth - 1) / AddressWidth;
+      assign macro_address = MacroAddressWidth'({AddressCopies{address}});
     end
 
-    assign padded_write_data = (Slices * MacroWidth)'(write_data);
+    // Pad the last slice with copies of the data rather than with constants
+    assign padded_write_data = (Slices * MacroWidth)'({DataCopies{write_data}});
 
     // Place macro array
     for (genvar bank_index = 0; bank_index < Banks; bank_index++) begin : g_bank
