@@ -77,6 +77,10 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 # The halo must match the one that the RAM wrappers charge every macro with.
 export MACRO_PLACE_HALO = 2 2
 
+# Raise the buffer limit of timing repair after the clock tree and global routing
+export PRE_CTS_TCL = $(SK_SYN_DIR)/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SK_SYN_DIR)/repair.tcl
+
 # Report each corner on its own after global and detailed routing
 export POST_GLOBAL_ROUTE_TCL = $(SK_SYN_DIR)/corners.tcl
 export POST_FINAL_REPORT_TCL = $(SK_SYN_DIR)/corners.tcl

@@ -112,15 +112,24 @@ pin_tracks=4
 area=$(awk '/Chip area/ { value = $NF } END { print value + 0 }' "$stat")
 utilization=$(sed -n 's/^export CORE_UTILIZATION ?= *//p' "$root/syn/config.mk")
 
-# Spread sk_regs at a lower utilization and density
-# At 40% and 0.60 its padded cells filled 56% of the core, and the detailed
-# router left 6,758 violations after its first pass and held up to 8.4 GB, so
-# no run was let finish. At 35% and 0.52 it leaves a tenth fewer and routes
-# clean in five passes, at 8.8 GB. Other designs keep syn/config.mk.
+# Spread the cells of the larger units
+# Hold repair after the clock tree adds a buffer chain to every input that
+# reaches a flop through a few cells (see repair.tcl). On sk_bt_walker at 40%
+# and 0.60 that added 13,951 buffers, and the chains piled up beside the input
+# pins so that global routing overflowed there. sk_queue_mgr took 38,905 and
+# did not fit its rows. At 35% and 0.52 sk_regs routes clean in five passes.
 case $design in
   sk_regs)
     utilization=35
     flow_args+=(CORE_UTILIZATION="$utilization" PLACE_DENSITY=0.52)
+    ;;
+  sk_queue_mgr)
+    utilization=25
+    flow_args+=(CORE_UTILIZATION="$utilization" PLACE_DENSITY=0.45)
+    ;;
+  *)
+    utilization=30
+    flow_args+=(CORE_UTILIZATION="$utilization" PLACE_DENSITY=0.50)
     ;;
 esac
 if [ -z "$utilization" ] || [ "$area" = 0 ]; then
@@ -133,14 +142,18 @@ read -r side cell_side < <(awk -v pins="$pins" -v tracks="$pin_tracks" \
     side = 1.1 * pins / per_micron
     side = (side == int(side) ? side : int(side) + 1)
     print side, sqrt(area * 100 / utilization) + 2 }')
-flow_args+=(IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
-  PLACE_PINS_ARGS="-min_distance $pin_tracks -min_distance_in_tracks")
 if awk -v side="$side" -v cell="$cell_side" 'BEGIN { exit !(side > cell) }'; then
   flow_args+=(CORE_UTILIZATION= DIE_AREA="0 0 $side $side" CORE_AREA="1 1 $((side - 1)) $((side - 1))")
   echo "layout: $pins pins need a die of $side um side, cells $area um2"
 else
-  echo "layout: $pins pins need $side um of die side, less than the cells need, so the die is sized from $area um2 of cells at $utilization%"
+  # Spread the pins over the edge of the larger die, up to 16 tracks apart
+  pin_tracks=$(awk -v pins="$pins" -v side="$cell_side" 'BEGIN {
+    tracks = int(4 * (1 / 0.048 + 1 / 0.064) * side / (1.1 * pins))
+    print (tracks < 4 ? 4 : (tracks > 16 ? 16 : tracks)) }')
+  echo "layout: $pins pins need $side um of die side, less than the cells need, so the die is sized from $area um2 of cells at $utilization% and the pins are $pin_tracks tracks apart"
 fi
+flow_args+=(IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
+  PLACE_PINS_ARGS="-min_distance $pin_tracks -min_distance_in_tracks")
 
 run_flow "$target"
 echo "layout: $name reached $target in $(($(date +%s) - started)) s"
