@@ -1558,7 +1558,7 @@ Reset from X
 
 Icarus needs about 9 kB per cell to compile a netlist, so the whole smallest build (1.75 million cells) does not fit the memory limit. The reset step therefore first cuts the netlist down with ``dv/gls/cone.py`` to the sequential cone of influence of the control outputs and PRDATA, that is every cell and macro from which they can be reached in any number of cycles. The cells are kept unchanged, so these outputs take exactly the values of the whole netlist. Every other output is left undriven. ``cone_report.txt`` gives the size of the cone of each output by unit.
 
-The bench ``dv/gls/sk_gls_reset_tb.v`` starts every flop and RAM word at X, with every input known, AXI ready inputs high and valid inputs low. It holds ``rst_n`` low for 1 cycle and then for 16 cycles in a second run, because the interface sets no minimum and the testbench uses 16. In the first cycle with ``rst_n`` high it starts an APB read, then reads ID, PARAMS, STATUS, CTRL, IRQ_STATUS, the STATUS of ring 0 and an unmapped address, each with one wait state and the reset value of the interface specification. It checks the control outputs in every cycle from the first clock edge in reset to 200 cycles after the release, and prints every output that is X or at a wrong value.
+The bench ``dv/gls/sk_gls_reset_tb.v`` starts every flop and RAM word at X, with every input known, AXI ready inputs high and valid inputs low. It holds ``rst_n`` low for 1 cycle and then for 16 cycles in a second run, because the interface sets no minimum and the testbench uses 16. In the first cycle with ``rst_n`` high it starts an APB read, then reads ID, PARAMS, STATUS, CTRL, IRQ_STATUS, the STATUS of ring 0, ERR_SLOT and the unmapped word at 0x034, each with one wait state and the reset value of the interface specification. It checks the control outputs in every cycle from the first clock edge in reset to 200 cycles after the release, and prints every output that is X or at a wrong value.
 
 .. list-table::
    :header-rows: 1

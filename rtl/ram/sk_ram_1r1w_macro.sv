@@ -14,9 +14,9 @@ module sk_ram_1r1w_macro #(
     output logic [       WIDTH-1:0] read_data
 );
 
-  // Drive the write mask from the write enable, since every write covers the whole word
-  // A constant mask would need a tie cell at every mask pin, and layout could not place
-  // those cells inside the macro halo.
+  // Tie the write mask high, since every write covers the whole word
+  // A mask that follows the write enable would avoid the tie cells, but it loads the enable
+  // with 64 more pins, and synthesis does not buffer a net that leaves its kept module.
   if (DEPTH == 128 && WIDTH == 64) begin : g_128x64
     fakeregfile_128x64 u_macro (
         .rclk     (clk),
@@ -27,7 +27,7 @@ module sk_ram_1r1w_macro #(
         .wen_in   (write_enable),
         .waddr_in (write_address),
         .wdata_in (write_data),
-        .wmask_in ({WIDTH{write_enable}})
+        .wmask_in ('1)
     );
   end else if (DEPTH == 64 && WIDTH == 64) begin : g_64x64
     fakeregfile_64x64 u_macro (
@@ -39,7 +39,7 @@ module sk_ram_1r1w_macro #(
         .wen_in   (write_enable),
         .waddr_in (write_address),
         .wdata_in (write_data),
-        .wmask_in ({WIDTH{write_enable}})
+        .wmask_in ('1)
     );
   end else if (DEPTH == 32 && WIDTH == 46) begin : g_32x46
     fakeregfile_32x46 u_macro (
@@ -51,7 +51,7 @@ module sk_ram_1r1w_macro #(
         .wen_in   (write_enable),
         .waddr_in (write_address),
         .wdata_in (write_data),
-        .wmask_in ({WIDTH{write_enable}})
+        .wmask_in ('1)
     );
   end else begin : g_unknown
     $error("no macro of this shape");
