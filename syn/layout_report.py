@@ -7,6 +7,9 @@ import os
 import re
 import sys
 
+# The stated clock, 360 MHz, in picoseconds
+CLOCK_LIMIT = 1e6 / 360
+
 # Metrics of each stage, as the flow names them
 STAGES = {
     "finish": ("6_report.json", "finish", "corners_finish.txt"),
@@ -98,6 +101,20 @@ def main():
     reports = os.path.join(arguments.work, "reports/asap7", arguments.top, "base")
     metrics_file, prefix, corners_file = STAGES[arguments.stage]
     print(f"layout_report: reading the {arguments.stage} stage of {arguments.top}")
+
+    # Check that the run was timed at the stated clock
+    period_file = os.path.join(arguments.work, "results/asap7", arguments.top, "base/clock_period.txt")
+    if not os.path.isfile(period_file):
+        fail(f"{period_file} is missing")
+    with open(period_file, encoding="utf-8") as handle:
+        text = handle.read().strip()
+    try:
+        period = float(text)
+    except ValueError:
+        fail(f"{period_file} does not parse: {text}")
+    print(f"clock period      {period:12.1f} ps")
+    if period > CLOCK_LIMIT:
+        fail(f"the clock period {period} ps is longer than {CLOCK_LIMIT:.1f} ps (360 MHz)")
 
     # Take slack per corner from the flow's hook report
     slacks = read_corners(os.path.join(reports, corners_file))
