@@ -64,8 +64,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE ?=
 
 # Floorplan for layout runs
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.50
 
 # Keep a free site beside every cell
 # Pin access solves every row of abutted cells as one group, which took half

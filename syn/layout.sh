@@ -117,7 +117,8 @@ utilization=$(sed -n 's/^export CORE_UTILIZATION ?= *//p' "$root/syn/config.mk")
 # reaches a flop through a few cells (see repair.tcl). On sk_bt_walker at 40%
 # and 0.60 that added 13,951 buffers, and the chains piled up beside the input
 # pins so that global routing overflowed there. sk_queue_mgr took 38,905 and
-# did not fit its rows. At 35% and 0.52 sk_regs routes clean in five passes.
+# did not fit its rows. The other units take 30% and 0.50 from syn/config.mk,
+# and sk_regs routes clean at 35% and 0.52.
 case $design in
   sk_regs)
     utilization=35
@@ -126,10 +127,6 @@ case $design in
   sk_queue_mgr)
     utilization=25
     flow_args+=(CORE_UTILIZATION="$utilization" PLACE_DENSITY=0.45)
-    ;;
-  *)
-    utilization=30
-    flow_args+=(CORE_UTILIZATION="$utilization" PLACE_DENSITY=0.50)
     ;;
 esac
 if [ -z "$utilization" ] || [ "$area" = 0 ]; then
