@@ -189,21 +189,58 @@ Two later runs of the default build took the RTL changes made after release 1.0.
 
 The smallest build (``SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'``) is a quicker check, and its netlist is the one that ``make gls`` simulates. On f9fb424 it took 2,624 s in the flow's synthesis step and 3,042 s in all, with Yosys at 1.6 GB and OpenSTA at 7.75 GB at their peaks. It has 1,754,667 cells and 130 macros, meets setup at WC with 902.2 ps of slack, and misses hold at BC by 1.3 ps on a path into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
 
+On the final RTL (b7c9e9d, 2027-01-04, 2,629 s on a machine that also ran layouts) the smallest build has 1,795,297 cells and the same 130 macros, and meets setup at WC with 1,019.0 ps and hold at BC with 1.9 ps. The worst setup path runs from the request step of the compressed decoder into the count of its word FIFO, 37 cells deep. The same run on c73276f, before the RAM wrappers stopped tying row and padding bits, had 1,795,308 cells and missed hold by 1.4 ps.
+
 Before the merging, the same smallest build ran 3 hours 35 minutes in Yosys on the RTL of d96477c and then failed the flow's final ``check -assert`` on the two drivers of ``dispatch.job_kill`` (see Failing checks). ``make elab`` now reads both builds with the hierarchy kept, so such a fault is found in about a minute.
 
 Layout
 ------
 
-``make layout`` lays out ``LAYOUT_DESIGN`` with the stock flow, from synthesis to the final report, and then prints its figures. The target runs ``syn/layout.sh``, which takes the same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, so the layout sees the same flow settings, macros and port budgets. The default design is ``sk_regs``, the smallest unit. To lay out another unit or the reduced top, run for example:
+``make pnr`` is the layout sign-off. It lays out every unit with the stock flow from synthesis to the final report, ``PNR_JOBS`` units at a time (2) with ``NUM_CORES`` threads each (2), then synthesizes the smallest ``sk_top`` and runs ``make gls`` on its netlist (see Gate-level simulation in the verification document). Every step runs even when an earlier one failed. The target prints one line per unit and fails at the end, naming each step that failed. The console output of each unit goes to ``build/layout/<unit>.log``.
 
-::
+``sk_top`` has 1.8 million cells at its smallest build, so it is laid out unit by unit. ``sk_regs`` is laid out whole. Every other unit has more than 40,000 cells at its default parameters and is laid out at the parameters of the smallest build that it takes. The compressed decoder is laid out inside the page decoder that holds it.
 
-  make layout LAYOUT_DESIGN=sk_queue_mgr NUM_CORES=3
-  make layout LAYOUT_DESIGN=sk_top
+.. list-table::
+   :header-rows: 1
 
-For ``sk_top`` the parameters in ``LAYOUT_PARAMS`` default to the smallest build (``LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16``). A unit is laid out at its default parameters.
+   * - Unit
+     - Parameters in layout
+     - Cells after the flow's synthesis
+   * - ``sk_regs``
+     - default
+     - 23,163
+   * - ``sk_bt_walker``
+     - ``BTC_ENTRIES=16``
+     - 43,804
+   * - ``sk_queue_mgr``
+     - ``MAX_HEAD_DIM=64``
+     - 79,416
+   * - ``sk_qo_store``
+     - ``LANES=64 MAX_HEAD_DIM=64``
+     - 84,844
+   * - ``sk_softmax``
+     - ``LANES=64``
+     - 99,125
+   * - ``sk_kv_fetch``
+     - ``MAX_BURSTS=1 MAX_HEAD_DIM=64``
+     - 108,082
+   * - ``sk_score_array``
+     - ``LANES=64 MAX_HEAD_DIM=64``
+     - 110,985
+   * - ``sk_finalize``
+     - ``LANES=64 MAX_HEAD_DIM=64``
+     - 112,844
+   * - ``sk_page_decoder`` (with ``sk_comp_decoder``, 165,855)
+     - ``MAX_HEAD_DIM=64``
+     - 212,293
+   * - ``sk_append_copy``
+     - ``MAX_HEAD_DIM=64``
+     - 302,944
+   * - ``sk_value_array``
+     - ``LANES=64 MAX_HEAD_DIM=64``
+     - 315,605
 
-The run folder is ``build/layout/<design>``, or ``LAYOUT_BUILD/<design>`` when you set ``LAYOUT_BUILD``. These variables change a run:
+To lay out one unit, run ``make layout LAYOUT_DESIGN=<unit>``. It takes the parameters of the table, unless you give others in ``LAYOUT_PARAMS``. ``make layout LAYOUT_DESIGN=sk_top`` lays out the smallest ``sk_top`` whole, which no machine here can finish. The run folder is ``build/layout/<design>`` with the parameters appended to the name, or the same under ``LAYOUT_BUILD`` when you set it. These variables change a run:
 
 .. list-table::
    :header-rows: 1
@@ -216,12 +253,20 @@ The run folder is ``build/layout/<design>``, or ``LAYOUT_BUILD/<design>`` when y
      - Threads of the placement and routing steps.
    * - ``LAYOUT_TARGET``
      - ``finish``
-     - The last flow target. Set ``grt`` to stop after global routing, which is how a large block is checked on a small machine.
+     - The last flow target. Set ``grt`` to stop after global routing. The run then prints its figures and fails, because it has no detailed routing.
    * - ``LAYOUT_NETLIST``
      - unset
      - A netlist from ``syn/run.sh`` at the same parameters. The flow then skips its own synthesis.
+   * - ``PNR_DESIGNS``, ``PNR_JOBS``
+     - every unit, 2
+     - The units that ``make pnr`` lays out and how many run at once.
 
-The floorplan and placement settings in ``syn/config.mk`` are the same for every design, apart from ``sk_regs`` (see below):
+A run that is started again goes on from the last step that finished, because the flow keeps its results. Delete the run folder after you change the flow settings.
+
+Floorplan and placement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The settings in ``syn/config.mk`` and ``syn/layout.sh`` are:
 
 .. list-table::
    :header-rows: 1
@@ -229,359 +274,138 @@ The floorplan and placement settings in ``syn/config.mk`` are the same for every
    * - Setting
      - Value
      - Reason
-   * - ``CORE_UTILIZATION``
-     - 40
-     - The die is sized from the cell area, unless the pins need a larger one (see Die size and pins).
-   * - ``PLACE_DENSITY``
-     - 0.60
-     - The platform default.
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 35 and 0.52 for ``sk_regs``, 25 and 0.45 for ``sk_queue_mgr``, 30 and 0.50 for the other units
+     - The die is sized from the cell area, unless the pins need a larger one. The larger units need room for the hold buffers of their inputs (see Hold at the ports).
    * - ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``, ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``
      - 1
-     - One free site on each side of every cell, for pin access (see Routing time and memory).
+     - One free site on each side of every cell. Pin access otherwise solves each row of abutted cells as one group, which took half an hour of CPU time on ``sk_regs``.
    * - ``MACRO_PLACE_HALO``
      - 2 um on each side
      - Must equal the halo that the RAM wrappers charge every macro with.
    * - ``MIN_ROUTING_LAYER``, ``MAX_ROUTING_LAYER``
      - M2, M7 (M4 to M7 for the clock)
      - The platform defaults.
-
-``syn/layout.sh`` lays out ``sk_regs`` at a ``CORE_UTILIZATION`` of 35 and a ``PLACE_DENSITY`` of 0.52. At 40 and 0.60 the padded cells filled 56% of the core evenly, and no detailed routing was let run to its end (see Routing time and memory). The lower figures give every cell about a seventh more room, and the die grows from 91.9 um to 98.1 um side. At these settings ``sk_regs`` routes without a violation (see Layout results).
-
-After the flow, ``syn/layout_report.py`` prints the worst setup and hold slack at WC and at BC, the instance area, the utilization, the macro count, the total power, the flow's run time and peak memory, the router's DRC count and whether any net is left unrouted. The slack of each corner comes from ``syn/corners.tcl``, which the flow runs after global routing and after the final report, because the stock reports give the worst slack over both corners only. The other figures come from the flow's metrics files, and run time and memory from the time line at the end of every step log. The script fails when a report, a figure or a step's time line is missing or a line does not parse, and it fails a layout with negative slack at either corner or any DRC violation. The flow stops with an error when detailed routing leaves a net unrouted, and ``syn/corners.tcl`` names its report after the finish stage only when every net is routed, so a run that reaches the finish report has no unrouted net. A run stopped at global routing prints its figures and then fails, because it has no detailed routing and no DRC count.
-
-You can run the script on a run folder by hand. On the first ``sk_regs`` run, which the out-of-memory killer ended in detailed routing, it fails as it must:
-
-::
-
-  $ python3 syn/layout_report.py build/layout/sk_regs --top sk_syn_regs
-  layout_report: reading the finish stage of sk_syn_regs
-  layout_report: .../reports/asap7/sk_syn_regs/base/corners_finish.txt is missing
+   * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/repair.tcl``
+     - Timing repair may insert buffers up to the instance count, where the stock limit is a fifth of it.
 
 Die size and pins
 ~~~~~~~~~~~~~~~~~
 
-``syn/layout.sh`` runs the flow's synthesis first, counts the top-level pins of the netlist (one per bus bit) and sizes the die before the floorplan. The pins go on two layers at every edge, M4 and M6 on the left and right and M5 and M7 at the top and bottom. Two pins on one layer are at least four tracks apart, so three free tracks are left between them. M4 and M5 have a track pitch of 48 nm and M6 and M7 one of 64 nm, so one micron of edge holds 1/0.192 + 1/0.256 = 9.11 pins. The side that the pins need is
+``syn/layout.sh`` runs the flow's synthesis first, counts the top-level pins of the netlist (one per bus bit) and sizes the die before the floorplan. The pins go on two layers at every edge, M4 and M6 on the left and right and M5 and M7 at the top and bottom. M4 and M5 have a track pitch of 48 nm and M6 and M7 one of 64 nm. With two pins on one layer at least four tracks apart, the side that the pins need is
 
 ::
 
-  side = 1.1 * pins / (4 * 9.11) um, rounded up to a whole micron
+  side = 1.1 * pins / (4 * (1/0.048 + 1/0.064) / 4) um, rounded up to a whole micron
 
-The extra tenth is left for the corners, which the pin placer keeps clear. When this side is larger than the one that the cells need at ``CORE_UTILIZATION`` (the square root of the synthesized cell area over the utilization, plus the 1 um core margin on each side), ``syn/layout.sh`` sets ``DIE_AREA`` to a square of that side and ``CORE_AREA`` 1 um inside it. Otherwise the flow sizes the die from the cells as before, and the pins are only spread over more tracks. The layers and the spacing reach the flow as ``IO_PLACER_H``, ``IO_PLACER_V`` and ``PLACE_PINS_ARGS``.
+The extra tenth is left for the corners, which the pin placer keeps clear. When this side is larger than the one that the cells need at the utilization above (the square root of the synthesized cell area over the utilization, plus the 1 um core margin on each side), ``syn/layout.sh`` sets ``DIE_AREA`` to a square of that side and ``CORE_AREA`` 1 um inside it. Otherwise the flow sizes the die from the cells, and the pins are spread over the longer edge: the spacing becomes the largest whole number of tracks, from 4 to 16, at which every pin still fits. Pins that cluster beside their logic at the minimum spacing leave the hold buffers of the inputs no room, and global routing of ``sk_bt_walker`` overflowed there (see Hold at the ports). Every unit so far has its die sized from the cells.
 
-Before this rule the pins went on M4 and M5 at the platform's minimum spacing. ``sk_regs`` has 2,534 pins, and on its die of 91.8 um side they took every third track of both layers. The first version of the rule kept M4 and M5 and gave every pin five tracks, which needs a die of 168 um side. That die routed globally, but the detailed router's memory grows with the die area (see Routing time and memory), so the pins now share the edge between two layers and the die keeps the size that the cells need.
+Hold at the ports
+~~~~~~~~~~~~~~~~~
+
+The port budgets of ``syn/constraint.sdc`` refer to the ideal clock edge at the clock port, while every flop inside a unit sees the clock after the insertion delay of its clock tree. On ``sk_bt_walker`` that delay is 198 to 237 ps at the fast corner, through a root buffer and four levels of BUFx24, and on the larger die of ``sk_queue_mgr`` it reaches 521 ps at the slow corner. An input may change 20 ps after the ideal edge, so every input that reaches a flop through a few cells misses hold by about the insertion delay until hold repair delays it. Smaller clock buffers (BUFx4f to BUFx8) and larger sink clusters lowered the delay by at most 45 ps in trials on the placed walker. The constraint is kept as it is, so hold repair after the clock tree adds a chain of buffers to every such input:
 
 .. list-table::
    :header-rows: 1
 
+   * - Unit
+     - Endpoints that missed hold after the clock tree
+     - Worst hold slack before repair
+     - Hold buffers added
    * - ``sk_regs``
-     - Pins on M4 and M5, five tracks apart
-     - Pins on M4, M5, M6 and M7, four tracks apart
-   * - die side that the pins need
-     - 168 um
-     - 77 um
-   * - die side that the cells need (3,230.7 um2 at 40%)
-     - 91.9 um
-     - 91.9 um
-   * - die side used
-     - 168 um
-     - 91.87 um
-   * - free pin positions for 2,534 pins
-     - 2,776
-     - 3,292
-   * - pins on M4, M5, M6 and M7
-     - 1,221, 1,313, 0 and 0
-     - 664, 528, 691 and 651
-   * - wire length of the pin nets after pin placement (HPWL)
-     - 206,421 um
-     - 61,859 um
-   * - utilization after global routing
-     - 14.0%
-     - 44.6%
+     - 3,054
+     - -208.1 ps
+     - 2,258
+   * - ``sk_bt_walker``
+     - 2,374
+     - -310.5 ps
+     - 15,627
+   * - ``sk_softmax`` (RTL of 3ebbf89)
+     - 5,086
+     - -527.3 ps, at the write address of a macro
+     - 2,980
+   * - ``sk_queue_mgr``
+     - 9,917
+     - -460.2 ps
+     - not printed, 127,102 instances after the step from 79,416 synthesized cells, and hold still missed by 304.7 ps
+
+With the stock limit of a fifth of the instances, the clock tree step of ``sk_bt_walker`` stopped with RSZ-0060, and ``syn/repair.tcl`` therefore raises the limit to the instance count. At 40% utilization and a density of 0.60 the walker's 13,951 buffers then piled up beside its input pins, and global routing overflowed there. ``sk_queue_mgr`` has 4,955 pins, and at 40% its 38,905 buffers did not fit the rows, so detailed placement failed in the clock tree step. The utilization, density and pin spacing above give them room.
+
+The RAM wrappers once tied the unused row bits and the padding bits of a macro to constants, and every such pin got a tie cell of its own. Detailed placement of ``sk_softmax`` failed on 104 of its 512 tie-low cells, which global placement had left inside a macro halo. The wrappers now drive those pins from the address and the data (see RAM mapping). The 1,024 tie-high cells of its regfile write masks were placed.
+
+Checks
+~~~~~~
+
+After the flow, ``syn/layout_report.py`` prints the worst setup and hold slack at WC and at BC, the instance area, the utilization, the macro count, the total power, the flow's run time and peak memory, the router's DRC count and whether any net is left unrouted. The slack of each corner comes from ``syn/corners.tcl``, which the flow runs after global routing and after the final report, because the stock reports give the worst slack over both corners only. The other figures come from the flow's metrics files, and run time and memory from the time line at the end of every step log. The script fails when a report, a figure or a step's time line is missing or a line does not parse, and it fails a layout with negative slack at either corner, any DRC violation or a clock period in the run longer than the 2777.8 ps of 360 MHz. The flow stops with an error when detailed routing leaves a net unrouted, and ``syn/corners.tcl`` names its report after the finish stage only when every net is routed, so a run that reaches the finish report has no unrouted net. A run stopped at global routing prints its figures and then fails. Slew and capacitance limits are not checked.
 
 Routing time and memory
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The first layout of ``sk_regs`` (RTL and settings of d96477c, two threads, cells abutted) spent most of its time in pin access and in the passes of the detailed router. The second run has the same RTL and flow settings apart from the cell padding, and differs also in its thread count and in starting from the flow's own synthesis. The fourth run is ``make layout`` on bdd85a0, whose RTL is that of f9fb424 and whose ``sk_regs`` sources are unchanged since 0c3c320, at the lower utilization and density of Layout. It ran while the machine was at a load of 9 to 19 on 8 cores, and its router averaged 1.4 cores for its three threads. Memory is given in GB of 1024 MB, as the tools print it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Cells abutted, d96477c, 2 threads
-     - One free site per side, RTL of 93fceef, 3 threads
-     - Pins on four layers, 0c3c320, 3 threads
-     - 35% and 0.52, bdd85a0, 3 threads
-   * - floorplan to clock tree
-     - 14.5 min (13.1 min of CPU)
-     - 19.4 min (12.2 min of CPU)
-     - 15.1 min (14.1 min of CPU)
-     - 15.4 min (14.8 min of CPU)
-   * - pin access in global routing
-     - 36.1 min (29.3 min of CPU)
-     - 48 s (31 s of CPU)
-     - 28 s (28 s of CPU)
-     - 24 s (23 s of CPU)
-   * - global routing step
-     - 40.5 min
-     - 6.6 min
-     - 4.9 min
-     - 3.2 min
-   * - pin access in detailed routing
-     - 22.9 min (28.8 min of CPU)
-     - 55 s (29 s of CPU)
-     - 17 s (28 s of CPU)
-     - 15 s (20 s of CPU)
-   * - cell groups solved by pin access
-     - 16,035
-     - 25,565
-     - 25,435
-     - 25,630
-   * - first routing pass
-     - 34.1 min (65.5 min of CPU), 6,889 violations
-     - 72.7 min (60.0 min of CPU), 6,921 violations
-     - 44.1 min (56.4 min of CPU), 6,758 violations
-     - 54.4 min (52.9 min of CPU), 6,170 violations
-   * - second routing pass
-     - 35.2 min (69.5 min of CPU), 890 violations
-     - 29.9 min (64.5 min of CPU), 943 violations
-     - ended at 11:11 UTC, three minutes in
-     - 31.6 min (54.0 min of CPU), 767 violations, then 369, 6 and none in the third to fifth passes (12 min)
-   * - router memory at 10%, 20% and 30% of the first pass
-     - 2.7, 4.6 and 5.8 GB
-     - 3.0, 4.9 and 6.1 GB
-     - about 3.3 GB at 10% and 6.3 GB at 30%
-     - 3.3, 5.5 and 6.7 GB
-   * - peak memory of the router
-     - 8.0 GB, when the out-of-memory killer ended it in the third pass
-     - 8.4 GB in the second pass
-     - 7.9 GB in the first pass (7,952 MB as the router printed it)
-     - 8.8 GB in the second pass (9,040 MB as the router printed it)
-
-Pin access works out the access points of each distinct cell placement (217 here) and then, for every group of abutted cells in a row, one pattern that the whole group can use at once. ASAP7 cells are reached only through V1 onto M2, which also carries the followpin rails, so in a row of abutted cells every choice constrains its neighbours, and those groups took nearly all of the 29 minutes of CPU time. With one free site on each side of every cell almost every cell is its own group, and pin access takes half a minute. The padding adds no area (the utilization stays at 44.7%), because the die is sized from the cell area alone.
-
-The padding did not change the routing itself. The first pass left 6,889 violations in the first run and 6,921 in the second, most of them end-of-line keep-out and spacing on M2 (3,060 and 3,171 keep-out violations). A pass takes about an hour of CPU time on this block. The router's memory rises to about 6 GB in the first third of the first pass and to 7.6 to 8.0 GB later, about the same with either placement and with two threads or three. The first run was ended at 8.1 GB (8,488,600 KB, the peak that GNU time gives for the process) because the other runs on the machine had filled the rest of its 24 GB. Before you start detailed routing of a block this size, make sure that at least 9 GB are free and stay free until the run ends.
-
-The router's memory grows with the die area that it has routed, not only with the cell count. It works through the die in tiles of 7 x 7 global routing cells (about 4 um square) and keeps the tiles of one batch, a quarter of the die in a checkerboard pattern, until the whole batch is done. On the die of 168 um side (``make layout`` on 0b5e82c, three threads, 1,764 tiles) it held about 6 GB at a tenth of the first pass, against about 3.3 GB on the die of 91.9 um side (0c3c320), and it reached 7.9 GB eight minutes after routing began. That run was ended at 09:29 UTC, because a die with 3.35 times the area of the first runs, which already reached 8.0 and 8.4 GB, would not fit beside the other work on the machine.
-
-Spreading the pins did not change the routing of the core. With the pins on four layers the first pass left 6,758 violations, against 6,921 with a pin on every third track of M4 and M5. The router counts them by layer:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Layer
-     - After the first pass, 40% and 0.60
-     - After the first pass, 35% and 0.52
-     - Most frequent kinds at 40% and 0.60
-   * - M1
-     - 246
-     - 256
-     - metal spacing
-   * - M2
-     - 5,318
-     - 5,002
-     - end-of-line keep-out (3,189, then 3,087), rechecks (1,126, then 882), end-of-line spacing (560, then 534), shorts (333, then 363)
-   * - M3 and the vias V2 and V3
-     - 1,011
-     - 765
-     - rechecks (475), metal spacing (275), end-of-line keep-out (139)
-   * - M4 to M7 and the vias V4 to V6
-     - 183
-     - 147
-     - rechecks (77), end-of-line keep-out (55), shorts (23)
-
-Nine in ten violations are on M1 and M2, where the cells are reached and which carry the followpin rails, and fewer than one in thirty are on the layers that hold the pins. The router is not held up by the die edge, so a larger die or a wider pin spacing is unlikely to make it converge faster on this block.
-
-Nor is it held up by the spacing of the cells. At 35% utilization and a density of 0.52 every cell has about a seventh more room, and the first pass still left 6,170 violations, 9% fewer. The end-of-line keep-out violations on M2 fell by only 3%, and they did not change when the cells were padded apart either. They therefore most likely come from the pin access inside single cells, where neighbouring M1 pins of one cell are reached through short M2 stubs, and not from crowding between cells. The router's report of the violation positions is written only at the end of the run, so this was not checked. No floorplan setting tried here removes them, but the later passes of the router do. The fourth run went from 6,170 violations to 767 in its second pass and to none in its fifth, 98 minutes after detailed routing began. The earlier runs, with 890 and 943 violations after their second pass, were on the same course when they were ended.
+The detailed router's memory grows with the die area that it has routed. It works through the die in tiles of 7 x 7 global routing cells and keeps the tiles of one batch until the batch is done. On ``sk_regs`` (a die of 99.2 um side) it held 8.7 GB, and on ``sk_bt_walker`` (138.4 um) 17.4 GB, so the memory rises by about 0.9 GB for every 1,000 um2 of die. By that rate the next units, with dies of 207 um (``sk_queue_mgr``) and 241 um (``sk_softmax``) side, need about 38 GB and 51 GB, and no unit larger than the walker can be routed on a machine with 24 GB. The rate is an estimate from two runs. Both routers reached their peak in the first pass.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-``sk_regs`` is laid out to the end on the current RTL. ``make layout LAYOUT_BUILD=build/layout NUM_CORES=3`` ran on bdd85a0 (the RTL of f9fb424, with ``sk_regs`` at 35% utilization and a density of 0.52, see Layout) on 2026-12-21 from 12:58 to 15:02 UTC, on a machine at a load of 9 to 19 on 8 cores. Its 2,534 pins need 77 um of die side, so the die was sized from the cells to 98.1 um square. Synthesis, floorplan, placement, clock tree and global routing took 20.1 minutes. Hold repair added 1,413 buffers, and global routing used 19.5% of the routing resources with no overflow. Detailed routing took 98 minutes in five passes, which left 6,170, 767, 369, 6 and no violations. ``syn/layout_report.py`` found every check met, and its figures are in the first column of the second table below.
-
-The finish report of this run also lists nine max-slew violations, at most 9.7 ps over the 320 ps limit. They are on the inputs of one net with 36 loads, driven by a BUFx5 that placement inserted. ``syn/layout_report.py`` does not check slew, so they do not fail the run, and the slack in its column already includes the delay of these slow edges.
-
-The FP32 adder cell ``sk_fp32_add``, the building block of every adder tree, also has a finished layout. ``make layout LAYOUT_DESIGN=sk_fp32_add NUM_CORES=2`` ran on e999d31 on 2026-12-21 to the finish target in 637 s, on a machine loaded to about 15 on 8 cores. Its 100 pins need less die side than its cells, so the die was sized from the cells at 40% utilization (26.7 um side). ``syn/layout_report.py`` printed these figures and found every check met:
+The runs below used ``syn/layout.sh``, the script of ``make layout`` and ``make pnr``, with the flow settings of the final commit, on 2027-01-04 on one 8-core machine that ran several of them at once. ``sk_regs``, ``sk_bt_walker`` and ``sk_queue_mgr`` ran on the RTL of c73276f, which differs from the final RTL only in whitespace, in checkers that synthesis does not read, and in the macro branch of the RAM wrappers, which these units do not use at these parameters. The figures were printed by ``syn/layout_report.py``, with ``--stage grt`` for the runs that stopped after global routing.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - ``sk_fp32_add``, e999d31
-   * - setup slack, WC
-     - 516.4 ps
-   * - hold slack, WC
-     - 8.1 ps
-   * - setup slack, BC
-     - 1,460.0 ps
-   * - hold slack, BC
-     - 11.3 ps
-   * - cell area
-     - 248.3 um2
-   * - utilization
-     - 41.0%
-   * - power
-     - 0.39 mW
-   * - flow run time and CPU time
-     - 8.9 min, 12.8 min
-   * - peak memory
-     - 1.57 GB (detailed routing)
-   * - router DRC violations
-     - 0
-   * - unrouted nets
-     - none
-
-The other ``sk_regs`` runs in the table below stopped in detailed routing.
-
-The second column is the run before this one. ``make layout LAYOUT_BUILD=build/layout`` with ``NUM_CORES=3`` ran ``sk_regs`` on 0c3c320 (the RTL of main at 2bc752f with the die rule of Die size and pins) on 2026-12-21, first with ``LAYOUT_TARGET=grt`` and then again to the finish target, which went on from the global route. The flow sized the die from the cells to 91.9 um square and placed the 2,534 pins on M4 to M7, at least four tracks apart. Synthesis, floorplan, placement, clock tree and global routing took 21.6 minutes. Hold repair in the clock tree step added 1,269 buffers, and global routing used 21.1% of the routing resources with no overflow. A first detailed routing from 09:58 UTC was ended after six minutes at 4.3 GB, when the top-level run on the same machine took 15 GB. The second started at 10:19 UTC on a machine at a load of about 17 on 8 cores. Its first pass took 44.1 minutes and left 6,758 violations, and the second pass was ended at 11:11 UTC, three minutes in, because a second top-level timing run had started on the machine while the router held 7.8 GB. The layout therefore has no DRC count and is not signed off. The slack, area, utilization and power in its column were printed by ``syn/layout_report.py --stage grt`` after global routing.
-
-The third column is the run before the die rule. ``make layout LAYOUT_DESIGN=sk_regs NUM_CORES=3`` ran on a commit that is not in the history of main (the RTL and scripts of 93fceef with the cell padding of 8bb956b) on 2026-12-21 from the flow's own synthesis, with ``sk_regs`` at its default parameters. The flow sized the die from the 40% utilization to 8430 um2 (about 92 um square). Floorplan, placement and clock tree took 19.4 minutes and global routing 6.6 minutes. Detailed routing started at 04:52 UTC, and its three threads got about one core between them while the shared machine ran at a load of 15 to 25 on 8 cores. The first pass took 72.7 minutes and left 6,921 violations. The second took 29.9 minutes, when the machine had emptied, and left 943. The run was ended at 06:35 UTC at the start of the third pass, because the working day had run out, so it has no DRC count.
-
-The last two columns are the first ``sk_regs`` run (``syn/layout.sh sk_regs`` with ``NUM_CORES=2`` on d96477c, from the synthesis netlist through ``LAYOUT_NETLIST``, ended by the out-of-memory killer) and the one earlier layout that finished, ``syn/layout.sh sk_fp32_add`` with ``NUM_CORES=1`` on the RTL of 8ecc076, before the arithmetic cells were reworked. The ``sk_fp32_add`` run checked the flow and the report script. Its detailed routing took 2 hours 15 minutes at about a fifth of a core with a peak of 3.5 GB, and went from 600 violations to none. The slack, area, utilization and power of these two ``sk_regs`` columns were printed by ``syn/layout_report.py --stage grt`` after global routing, and run time and peak memory cover every step that ran. Of the older columns, only the ``sk_fp32_add`` one is signed off.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - ``sk_regs``, bdd85a0, 2026-12-21
-     - ``sk_regs``, 0c3c320, 2026-12-21
-     - ``sk_regs``, RTL of 93fceef, 2026-12-21
-     - ``sk_regs``, d96477c, 2026-12-21
-     - ``sk_fp32_add``, 8ecc076, 2026-12-20
+     - ``sk_regs``
+     - ``sk_bt_walker``, ``BTC_ENTRIES=16``
+     - ``sk_softmax``, ``LANES=64``, RTL of 3ebbf89
+     - ``sk_queue_mgr``, ``MAX_HEAD_DIM=64``
    * - stage reached
      - final report
-     - start of the second pass of detailed routing
-     - start of the third pass of detailed routing
-     - third pass of detailed routing
      - final report
-   * - WC setup slack
-     - 1003.7 ps
-     - 1128.2 ps
-     - 1065.8 ps
-     - 1064.2 ps
-     - 593.1 ps
-   * - WC hold slack
-     - 100.4 ps
-     - 101.3 ps
-     - 90.3 ps
-     - 86.8 ps
-     - 6.5 ps
-   * - BC setup slack
-     - 1661.6 ps
-     - 1691.9 ps
-     - 1703.8 ps
-     - 1676.6 ps
-     - 1475.0 ps
-   * - BC hold slack
-     - 41.0 ps
-     - 25.6 ps
-     - 27.1 ps
-     - 23.4 ps
-     - 9.8 ps
-   * - instance area
-     - 3609.1 um2
-     - 3591.7 um2
-     - 3596.0 um2
-     - 3597.0 um2
-     - 260.2 um2
-   * - utilization
-     - 39.2%
-     - 44.6%
-     - 44.7%
-     - 44.7%
-     - 41.7%
-   * - macros
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
+     - global routing
+     - clock tree step (global routing ended)
+   * - die side, pin spacing
+     - 99.2 um, 5 tracks
+     - 138.4 um, 16 tracks
+     - 241.2 um, 15 tracks
+     - 207.3 um, 5 tracks
+   * - WC setup and hold slack
+     - 1,051.0 ps and 116.0 ps
+     - 751.7 ps and 96.1 ps
+     - 10.9 ps and 88.7 ps
+     - 1.4 ps or more (over both corners) and -304.7 ps
+   * - BC setup and hold slack
+     - 1,674.4 ps and 52.4 ps
+     - 1,481.3 ps and 48.1 ps
+     - 1,224.7 ps and 31.5 ps
+     - 1.4 ps or more, hold not reported
+   * - instance area, utilization
+     - 3,763.5 um2, 40.0%
+     - 6,878.9 um2, 37.1%
+     - 17,764.5 um2, 31.1%
+     - 127,102 instances
    * - total power
-     - 4.98 mW
-     - 5.16 mW
-     - 5.10 mW
-     - 5.12 mW
-     - 0.44 mW
-   * - router DRC
-     - 0
-     - none, 6,758 violations after the first pass
-     - none, 943 violations after the second pass
-     - none, 850 violations when it was ended
-     - 0
-   * - flow run time
-     - 122.1 min (165.8 min of CPU)
-     - 21.6 min to global routing and 52 min of detailed routing until it was ended
-     - 139.5 min until it was ended
-     - 158.1 min
-     - not recorded
+     - 5.17 mW
+     - 19.3 mW
+     - 56.2 mW
+     - not reported
+   * - router DRC violations, unrouted nets
+     - 0, none
+     - 0, none
+     - not routed
+     - not routed
+   * - flow run time, CPU time
+     - 101.0 min, 185.6 min (2 threads)
+     - 87.7 min, 349.7 min (6 threads in detailed routing)
+     - 61.0 min, 81.5 min to global routing (2 threads)
+     - 107 min in the clock tree step alone (3 threads)
    * - peak memory
-     - 8.83 GB in detailed routing
-     - 7.9 GB in the first pass of detailed routing
-     - 8.4 GB, as the router printed it
-     - 8.1 GB
-     - 3.5 GB
+     - 8.7 GB (detailed routing)
+     - 17.4 GB (detailed routing)
+     - 2.8 GB (global routing)
+     - 1.6 GB (clock tree)
 
-What was not laid out
-~~~~~~~~~~~~~~~~~~~~~
+``sk_softmax`` ran on 3ebbf89, whose RAM wrapper drove the regfile write mask from the write enable (see RAM mapping). Its run on the final RTL was ended in global placement to leave memory for the walker's router, as was a run of ``sk_qo_store`` in detailed placement. Its WC setup slack of 10.9 ps is on an input path from ``score_score`` into the maximum of the arrival stage, which carries 25 hold buffers. ``sk_kv_fetch``, ``sk_score_array``, ``sk_finalize``, ``sk_page_decoder``, ``sk_append_copy`` and ``sk_value_array`` were synthesized for layout (see the cell counts above) and not placed. At 30% utilization their dies are larger than that of ``sk_softmax``, so their routers would need more than 51 GB by the rate in Routing time and memory.
 
-``sk_regs`` is the only unit with a finished layout (see Layout results). No other unit and no build of ``sk_top`` was laid out. The estimates below scale the detailed routing of ``sk_regs`` in its earlier runs by the cell count, 60 minutes of CPU time per pass for every 23,000 cells and three passes. They are estimates, not runs. The finished run of ``sk_regs`` needed five passes in 98 minutes on three threads, so the figures are more likely too low than too high.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Design
-     - Cells
-     - Macros
-     - Reason
-   * - ``sk_top``, smallest build
-     - 1,754,667
-     - 130
-     - About 229 hours of CPU time for routing. The cell counts in this table are those of ``make synth`` and ``make synth-units`` on f9fb424.
-   * - ``sk_value_array``
-     - 1,062,691
-     - 32
-     - About 139 hours.
-   * - ``sk_score_array``
-     - 868,620
-     - 16
-     - About 113 hours.
-   * - ``sk_append_copy``
-     - 302,279
-     - 48
-     - About 39 hours.
-   * - ``sk_page_decoder``
-     - 212,293
-     - none
-     - About 28 hours.
-   * - ``sk_finalize``
-     - 203,567
-     - 8
-     - About 27 hours.
-   * - ``sk_comp_decoder`` (inside each page decoder)
-     - 165,855
-     - none
-     - About 22 hours.
-   * - ``sk_softmax``
-     - 136,171
-     - 16
-     - About 18 hours.
-   * - ``sk_kv_fetch``
-     - 115,014
-     - 26
-     - About 15 hours.
-   * - ``sk_qo_store``
-     - 107,216
-     - 24
-     - About 14 hours.
-   * - ``sk_bt_walker``
-     - 66,087
-     - 8
-     - About 9 hours. Not started.
-   * - ``sk_queue_mgr``
-     - 46,347
-     - none
-     - About 6 hours. Not started.
-
-The detailed router of ``sk_regs`` held 6 to 8.8 GB. How its memory grows with the block is not known from these runs, so a larger unit may also not fit beside other work on a 24 GB machine.
+The FP32 adder cell ``sk_fp32_add`` has a finished layout from e999d31 (2026-12-21), made with the settings of that commit at 40% utilization: every check met, 516.4 ps and 8.1 ps of setup and hold slack at WC and 1,460.0 ps and 11.3 ps at BC.
 
 Results
 -------
@@ -1287,5 +1111,5 @@ The flow refuses every flop array over 4096 bits, because such arrays must go th
 Known issues
 ------------
 
-* Seven runs miss hold at BC before placement by 1.3 to 22.3 ps on paths into macro write data, see Failing paths. None of these designs has been laid out, so it is not shown that hold repair closes them.
-* ``sk_regs`` is the only unit laid out to the end, besides the FP32 adder cell. Its finish report lists nine max-slew violations of at most 9.7 ps on one net, which ``syn/layout_report.py`` does not check. No other unit and no build of ``sk_top`` was laid out (see What was not laid out).
+* ``make pnr`` fails. ``sk_regs`` and ``sk_bt_walker`` are laid out with every check met, and no other unit is routed. The larger units need hold buffers on every input that reaches a flop through a few cells, and their detailed routing needs more memory than a 24 GB machine has (see Hold at the ports and Routing time and memory). ``sk_queue_mgr`` also misses hold after repair, and ``sk_softmax`` meets setup by only 10.9 ps after global routing.
+* The hold misses before placement of the unit runs in the Results table (1.4 to 22.3 ps into macro write data) were not checked after layout, because none of those units was laid out. The smallest ``sk_top`` on the final RTL meets hold before placement.

@@ -1606,7 +1606,7 @@ You should set ``GLS_FLOP_RANDOM=1`` for a case on the whole netlist. A flop wit
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The netlist is that of ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'`` on the RTL of f9fb424, with 1,754,667 cells and 130 macros. Its cone has 595,174 cells and 34 macros. The Rice decoders of both planes make up 370,772 cells of it, because the number of words they take depends on the data, while RREADY and BREADY come straight from one flop each. The runs shared an 8-core machine with a load of 12 to 17.
+The first three rows ran on 2027-01-04, each on the netlist that ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'`` wrote on its own commit. The older rows are of the netlist of the RTL of f9fb424, with 1,754,667 cells and 130 macros. Its cone has 595,174 cells and 34 macros. The Rice decoders of both planes make up 370,772 cells of it, because the number of words they take depends on the data, while RREADY and BREADY come straight from one flop each. The runs shared an 8-core machine with a load of 12 to 17.
 
 .. list-table::
    :header-rows: 1
@@ -1616,6 +1616,21 @@ The netlist is that of ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 M
      - Result
      - Time
      - Peak memory
+   * - ``make gls`` on the netlist of the final RTL
+     - b7c9e9d
+     - passed on 1,795,297 cells, cone of 609,488 cells and 34 macros: the reset check with ``rst_n`` low for 1 and 16 cycles and ``access_in_first_cycle_after_reset`` in 507 cycles
+     - 484 s
+     - 5.50 GB
+   * - ``make gls``
+     - c73276f
+     - passed on a netlist of 1,795,308 cells whose cone has 609,494 cells and 34 macros. The reset check passed with ``rst_n`` low for 1 and for 16 cycles, with ERR_SLOT read as 0 and the word at 0x034 answered with PSLVERR. ``access_in_first_cycle_after_reset`` passed on the cone in 507 cycles. The run of d0b6873 had failed, because its bench still took 0x030, now ERR_SLOT, for an unmapped word
+     - 533 s
+     - 5.50 GB (compile of the cone)
+   * - ``make gls``
+     - 3ebbf89
+     - passed as on c73276f, on the netlist of a RAM wrapper that drove the regfile write mask from the write enable
+     - 565 s
+     - 5.49 GB
    * - ``make gls``
      - f0babe7
      - passed. The reset check passed with ``rst_n`` low for 1 and for 16 cycles. No control output was X or at a wrong value from the first cycle with ``rst_n`` high, and every register read returned its reset value with one wait state. ``access_in_first_cycle_after_reset`` passed on the cone in 501 cycles, as on the RTL.

@@ -59,6 +59,8 @@ Three checker assertions stopped runs on legal input and were fixed, each with a
 
 Two checkers stopped runs at the limits of the fields and were fixed: the page decoder checker formed the end of the last logical block (2^32) in 32 bits, and two finalize checkers compared wrapping 16-bit counts. Release 1.1, with every release check on one commit that holds these fixes, has not been made (see Known issues).
 
+The layout sign-off was then reworked. `make pnr` now lays out every unit, runs every step even after a failure and fails at the end. The gate-level reset bench read 0x030, which became ERR_SLOT with the lost-record reporting, as an unmapped word, so `make pnr` failed in `make gls`. It now reads ERR_SLOT and takes 0x034 as the unmapped word. The RAM wrappers no longer tie the unused row bits and the padding bits of a macro to constants, whose tie cells detailed placement could not put inside a macro halo, and the layout flow lets hold repair insert buffers up to the instance count and spreads the larger units and their pins (`doc/synthesis.rst`, Layout). The layout report also fails a run timed at a clock slower than 360 MHz.
+
 ## Features
 
 Each case below runs in `make test` on the default build, and `make test-small` runs the top-level cases on the smallest build, except where the row says otherwise. Every case that runs jobs compares each of them with the reference model and checks that it completes exactly once. The random mix (`test_mix.py`) exercises every feature together.
@@ -106,9 +108,9 @@ bash .ci/run
 | `make durations` | no | records the item times of the last `make test` in `dv/durations.txt`, from which `make test` orders its items |
 | `make model` | no | the Murphi models (needs Debian's `rumur`) |
 | `make synth-units`, `make synth` | no | synthesis and timing of each unit and cell, and of `sk_top` at the default build (`SYNTH_TOP_PARAMS` for another), on ASAP7 |
-| `make layout` | no | place and route with the stock flow and the report of its figures, with the die sized for the pins where they need more edge than the cells need area. `sk_regs` unless `LAYOUT_DESIGN` names another design |
+| `make layout` | no | place and route of one unit with the stock flow and the report of its figures, `sk_regs` unless `LAYOUT_DESIGN` names another unit, at the parameters that `make pnr` uses |
 | `make gls` | no | gate-level checks of the synthesized smallest build in Icarus: every control output known from the first cycle after a reset from X, and `access_in_first_cycle_after_reset` on the netlist |
-| `make pnr` | no | the release sign-off: `make layout` for each design of `PNR_DESIGNS` (`sk_regs`), then `make synth` at the smallest build and `make gls` |
+| `make pnr` | no | the release sign-off: `make layout` of every unit, `PNR_JOBS` (2) at a time, then `make synth` at the smallest build and `make gls`. Every step runs, and the target fails at the end if any of them failed (see Layout) |
 
 The shipped builds are `rtl/build_default.f` and `rtl/build_small.f` (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16).
 
@@ -118,7 +120,7 @@ On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutan
 
 A run of `.ci/run` on two cores (`taskset -c 6,7`, so that it sees two cores, in a fresh clone of 680f41a with an empty HOME, 2026-12-23) passed in 2,801 s (47 minutes) while the full mutant table and then `make test-small` and `make regress` used the other six cores: `make lint` 42 s, `make elab` 104 s, `make formal` 71 s, `make mutants` 277 s (the two-core share of rows and the 7 proofs), and `make test` 450 passed and 5 expected failures (2,051 s of pytest).
 
-The last local run of `.ci/run`, on 680f41a (2026-12-23, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,071 s (18 minutes): `make lint` in 161 s, `make elab` in 367 s, `make formal` (20 of 20 proofs) in 52 s and `make mutants` (35 rows killed, all 7 equivalence proofs passing) in 250 s on three cores, and `make test` (450 passed, 5 expected failures, 950 s of pytest after the builds) on five. The commits after 680f41a change only documents and `dv/durations.txt`, which holds the item times of that run.
+A run of `.ci/run` on two cores (`taskset -c 6,7`, fresh clone of e017f47 with an empty HOME, 2027-01-04) passed in 5,362 s while layouts used the other cores: `make test` 450 passed and 5 expected failures, `make mutants` 11 rows killed and all 7 proofs. The commits after e017f47 change only documents and the layout settings file and script, with the same layout result. The earlier run on eight cores: the last local run of `.ci/run`, on 680f41a (2026-12-23, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,071 s (18 minutes): `make lint` in 161 s, `make elab` in 367 s, `make formal` (20 of 20 proofs) in 52 s and `make mutants` (35 rows killed, all 7 equivalence proofs passing) in 250 s on three cores, and `make test` (450 passed, 5 expected failures, 950 s of pytest after the builds) on five. The commits after 680f41a change only documents and `dv/durations.txt`, which holds the item times of that run.
 
 ## Measured results
 
@@ -137,7 +139,7 @@ The last local run of `.ci/run`, on 680f41a (2026-12-23, a fresh clone with an e
 | Per-row relative L2 error against FP64, worst row at D=64 / 128 / 256, Gaussian data, the same contexts and rows | at most 2^-9 | 2^-8.85 / 2^-8.92 / 2^-9.05 (missed at D=64 and 128, see Known issues) |
 | The same, data with an outlier channel | at most 2^-9 | 2^-8.21 / 2^-8.25 / 2^-8.21 (missed) |
 | Rows above 2^-9, Gaussian / outlier channel, D=64 / 128 / 256 | reported | 4.30% / 1.04% / 0%, 20.31% / 13.54% / 26.56% |
-| Clock | 360 MHz on ASAP7 | met before placement at the default build, see Timing. Not met after layout, because `sk_top` has not been laid out |
+| Clock | 360 MHz on ASAP7 | met before placement at the default build, see Timing. After layout, met by `sk_regs` and `sk_bt_walker`, and not shown for the other units, which are not routed (see Layout) |
 
 In every accuracy case the engine's worst rows are those of the FP64 result rounded to BF16 on the same inputs, and the engine's own distance to that rounded result is at most 2^-9.27. The 512 multiply-accumulates per cycle are those of the default build (LANES=512). `test_feature_cases.py` (`page_decode_rate`) measured 31.94 to 32.00 elements per cycle per port for BF16, FP8 and compressed pages in the same run.
 
@@ -163,26 +165,33 @@ In every accuracy case the engine's worst rows are those of the FP64 result roun
 | `sk_top`, smallest build (`make synth SYNTH_TOP_PARAMS=...`) | f9fb424 | 1,754,667 | 130 | 902.2 ps | -1.3 ps |
 | `sk_top`, default build (`make synth`) | 727dd84, same sources as f9fb424 | 3,527,388 | 178 | 950.4 ps | -1.3 ps |
 | `sk_top`, default build (`make synth`), RTL since release 1.0 | b6b0fa5 | 3,581,303 | 178 | 931.9 ps | -1.3 ps |
+| `sk_top`, smallest build, final RTL | b7c9e9d | 1,795,297 | 130 | 1,019.0 ps | 1.9 ps |
 
 `make synth-units` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC with two jobs, on a machine shared with the other release checks. `make synth` of the smallest build ran on f9fb424 on the same day (3,042 s, OpenSTA at 7.75 GB). The default `sk_top` of release 1.0 was synthesized on 727dd84 (2026-12-21, 5,654 s, OpenSTA at about 15 GB). `make synth` of the default build ran again on b6b0fa5 (2026-12-22, 3,551 s, beside simulations), whose RTL holds the descriptor read-ahead, the command stop rule, the lost-record reporting and the output cancel, and which differs from the final RTL only in a bound checker that synthesis does not read. It meets setup with 931.9 ps on a path of the compressed decoder's word FIFO, 37 cells deep, and misses hold by 1.3 ps on a path into macro write data, as before. An earlier run on a127af9, before the output cancel and the register and Q-load fixes, gave 3,584,629 cells and 907.6 ps. The fingerprints that `syn/run.sh` records of the 120 source files and 4 flow files it read match the files of f9fb424, so it is the synthesis of the released RTL. Every design meets setup at WC. The hold misses at BC are on paths from a flop or an input straight into macro write data, the class that layout's hold repair handles. None of these designs has been laid out (see Known issues). The per-row valid copies of the arrays (`k_valid`, `k_row_valid`, `q_load_row`, `read_done` and the product valid) are each a register of their own, and the default `sk_top` netlist keeps every copy.
 
 ### Layout
 
-`make layout` lays out `sk_regs` (22,750 cells, 2,534 pins) to the end on bdd85a0, whose RTL is that of f9fb424 (2026-12-21, `NUM_CORES=3`, 122 minutes and 8.8 GB at its peak on a shared machine). Every net is routed with no router DRC violation, and the slack is positive at both corners at the 2,777 ps clock. The die is sized from the cells at 35% utilization, because the pins need less edge.
+`make pnr` lays out `sk_top` unit by unit, because its smallest build has 1.8 million cells. `sk_regs` (23,163 cells) is laid out whole. Every other unit has more than 40,000 cells at its default parameters and is laid out at the parameters of the smallest build that it takes (LANES=64, MAX_HEAD_DIM=64, MAX_BURSTS=1, BTC_ENTRIES=16), from the same `syn/config.mk` and `syn/constraint.sdc`. The compressed decoder is laid out inside the page decoder. `doc/synthesis.rst` (Layout) gives the settings and every run.
 
-| Figure | `sk_regs` |
-|---|---|
-| setup and hold slack, WC | 1,003.7 ps and 100.4 ps |
-| setup and hold slack, BC | 1,661.6 ps and 41.0 ps |
-| instance area, utilization | 3,609.1 um2, 39.2% of a 98.1 um square die |
-| power | 4.98 mW |
-| router DRC violations, unrouted nets | 0, none |
+The runs below used `syn/layout.sh`, the script of `make layout` and `make pnr`, with the flow settings of the final commit, on 2027-01-04 on one 8-core machine with several runs at once. `sk_regs` and `sk_bt_walker` ran on the RTL of c73276f, which differs from the final RTL only in whitespace, in checkers that synthesis does not read and in the macro branch of the RAM wrappers, which neither unit uses at these parameters. Every check below is at the 2,777 ps clock.
 
-The FP32 adder cell `sk_fp32_add` also has a finished layout (e999d31, every check met). `doc/synthesis.rst` (Layout results) gives both runs in full. No other unit and no build of `sk_top` has been laid out (see Known issues).
+| Unit | Stage reached | Setup and hold slack, WC | Setup and hold slack, BC | Result |
+|---|---|---|---|---|
+| `sk_regs` | finished | 1,051.0 ps and 116.0 ps | 1,674.4 ps and 52.4 ps | every check met: every net routed, no router DRC violation, 3,763 um2 at 40.0% of a 99.2 um die, 101 minutes on 2 threads, 8.7 GB |
+| `sk_bt_walker`, BTC_ENTRIES=16 | finished | 751.7 ps and 96.1 ps | 1,481.3 ps and 48.1 ps | every check met: every net routed, no router DRC violation, 6,879 um2 at 37.1% of a 138.4 um die, 15,627 hold buffers, 88 minutes, 17.4 GB |
+| `sk_softmax`, LANES=64 | global routing, RTL of 3ebbf89 | 10.9 ps and 88.7 ps | 1,224.7 ps and 31.5 ps | not routed: the detailed router would need about 51 GB for its 241 um die. 3ebbf89 drove the regfile write mask from the write enable, which the final RTL does not |
+| `sk_queue_mgr`, MAX_HEAD_DIM=64 | clock tree | 1.4 ps or more and -304.7 ps | 1.4 ps or more, hold not reported | fails: after 107 minutes of hold repair in the clock tree step, 127,102 instances from 79,416 cells, inputs into the ring fetch addresses still miss hold. Global routing was ended to leave memory for the walker's router, which for its 207 um die would need about 38 GB |
+| `sk_qo_store`, `sk_kv_fetch`, `sk_score_array`, `sk_finalize`, `sk_page_decoder`, `sk_append_copy`, `sk_value_array` | synthesis only | | | not laid out: 84,844 to 315,605 cells, with dies larger than that of `sk_softmax` at the same utilization |
+
+Two causes stop the larger units. The port budgets refer to the ideal clock edge, so after the clock tree (198 to 237 ps of insertion delay at BC on the walker, about 400 to 520 ps at WC on the larger dies) every input that reaches a flop through a few cells misses hold until hold repair adds a chain of buffers to it. The walker took 15,627 such buffers, 36% of its cells, and the hold buffers on its inputs also take setup slack. The constraint is not eased for this. The detailed router's memory grows with the die area, about 0.9 GB per 1,000 um2 (8.7 GB on the 99 um die of `sk_regs`, 16.9 GB on the 138 um die of the walker), so no larger unit can be routed on a 24 GB machine. `make pnr` therefore fails, and the figures above are the best that each unit reached.
+
+The FP32 adder cell `sk_fp32_add` also has a finished layout on e999d31, from before these settings (every check met).
 
 ### Gate-level simulation
 
-`make gls` on the netlist of `make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'` (RTL of f9fb424) passed on f0babe7 (2026-12-21, 783 s, 5.4 GB at its peak). Icarus needs about 16 GB for the whole netlist of 1,754,667 cells, so both checks run on the part that drives the control outputs and PRDATA (595,174 cells and 34 macros, every cell kept unchanged). With every flop and RAM word at X and `rst_n` low for 1 or 16 cycles, every AXI VALID and READY, PREADY, PSLVERR and `irq` was known from the first cycle after reset, and the registers read their reset values. `test_registers.py` (`access_in_first_cycle_after_reset`) passed on the netlist in 501 cycles. A decode job has also run on the whole netlist of the smallest build, synthesized again from the RTL of f9fb424 (at 66ac9bf, with the same figures). `make gls GLS_STEPS=test GLS_CASE=test_gate_level.decode_bf16_and_compressed GLS_CASE_NETLIST=full GLS_MEMORY_LIMIT=20 GLS_FLOP_RANDOM=1` passed on 79fac64 (2026-12-21): one decode step over a BF16, a compressed and a partly filled BF16 block read both ports and wrote its output rows, LSE and record in 1,541 cycles (619 s, 14.6 GB at its peak in Icarus), and the record and the whole bus memory matched the model. `GLS_FLOP_RANDOM=1` starts every plain flop at a random bit, as in silicon and in the RTL simulations. Without it the case stops at cycle 533 with X on three ARADDR bits, because synthesis folded the load enable of the burst address flops (no reset) into their D logic, which the cell models keep at X while Q is X. The RTL puts that address on AR only after loading it, so its start value does not matter (`doc/verification.rst`, Top-level case).
+`make gls` on the netlist of `make synth` at the smallest build of the final RTL (b7c9e9d, 1,795,297 cells) passed on 2027-01-04 in 484 s at 5.5 GB: with every flop and RAM word at X and `rst_n` low for 1 or 16 cycles, every control output was known from the first cycle after reset and every register read its reset value, ERR_SLOT included, and `access_in_first_cycle_after_reset` passed on the cone of 609,488 cells in 507 cycles. The run on d0b6873 had failed because the bench took 0x030, now ERR_SLOT, for an unmapped word.
+
+The older runs below are of the release 1.0 netlist. `make gls` on the netlist of `make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'` (RTL of f9fb424) passed on f0babe7 (2026-12-21, 783 s, 5.4 GB at its peak). Icarus needs about 16 GB for the whole netlist of 1,754,667 cells, so both checks run on the part that drives the control outputs and PRDATA (595,174 cells and 34 macros, every cell kept unchanged). With every flop and RAM word at X and `rst_n` low for 1 or 16 cycles, every AXI VALID and READY, PREADY, PSLVERR and `irq` was known from the first cycle after reset, and the registers read their reset values. `test_registers.py` (`access_in_first_cycle_after_reset`) passed on the netlist in 501 cycles. A decode job has also run on the whole netlist of the smallest build, synthesized again from the RTL of f9fb424 (at 66ac9bf, with the same figures). `make gls GLS_STEPS=test GLS_CASE=test_gate_level.decode_bf16_and_compressed GLS_CASE_NETLIST=full GLS_MEMORY_LIMIT=20 GLS_FLOP_RANDOM=1` passed on 79fac64 (2026-12-21): one decode step over a BF16, a compressed and a partly filled BF16 block read both ports and wrote its output rows, LSE and record in 1,541 cycles (619 s, 14.6 GB at its peak in Icarus), and the record and the whole bus memory matched the model. `GLS_FLOP_RANDOM=1` starts every plain flop at a random bit, as in silicon and in the RTL simulations. Without it the case stops at cycle 533 with X on three ARADDR bits, because synthesis folded the load enable of the burst address flops (no reset) into their D logic, which the cell models keep at X while Q is X. The RTL puts that address on AR only after loading it, so its start value does not matter (`doc/verification.rst`, Top-level case).
 
 ### Release checks
 
@@ -219,9 +228,9 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 ## Known issues
 
 - The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the FP64 result rounded to BF16. The measurement runs on 1,024-token contexts on the default build, one case per head dimension and data kind, and five of the six cases are entries of `dv/known_issues.txt` with their figures. With outlier-channel data the worst row is 2^-8.21 at D=64, 2^-8.25 at D=128 and 2^-8.21 at D=256, with 20.3%, 13.5% and 26.6% of rows above the target. With Gaussian data it is 2^-8.85 at D=64 (4.3% of rows) and 2^-8.92 at D=128 (1.0%), and the D=256 case meets the target on its 128 rows (worst 2^-9.05). The cases are `test_targets[default-accuracy_d64_gaussian]` and the five named alike.
-- Layout sign-off is incomplete. `make pnr` lays out `sk_regs` only, and its steps (`make layout`, `make synth` of the smallest build and `make gls`) ran one by one, not as one `make pnr`. The `sk_regs` finish report lists nine max-slew violations of at most 9.7 ps on one net, which `syn/layout_report.py` does not check. `sk_top` (3.5 million cells at the default build, 1.75 million at the smallest) and the other units (2 to 47 times the cells of `sk_regs`) were not laid out, because their detailed routing would take tens to hundreds of CPU hours on this flow (`doc/synthesis.rst`, What was not laid out). The clock target is therefore met only before placement.
-- Hold at BC misses before placement by 1.3 to 22.3 ps in `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` and in `sk_top` at both builds, on paths from a flop or an input straight into macro write data. Only a layout with hold repair can close them, and none of these designs was laid out.
-- `make synth` of the smallest build has not run on the RTL since release 1.0 (its last run is of f9fb424), so the netlist that `make gls` simulates is of the release 1.0 RTL. The default build ran on b6b0fa5 (Timing).
+- `make pnr` fails, because only `sk_regs` and `sk_bt_walker` of the eleven units are laid out with every check met (see Layout). The best figures of the others: `sk_softmax` (LANES=64, RTL of 3ebbf89) reaches global routing with 10.9 ps of setup slack at WC and positive hold at both corners, and `sk_queue_mgr` (MAX_HEAD_DIM=64) misses hold at WC by 304.7 ps after 107 minutes of hold repair in the clock tree step, with 1.4 ps of setup slack left. `sk_qo_store`, `sk_kv_fetch`, `sk_score_array`, `sk_finalize`, `sk_page_decoder`, `sk_append_copy` and `sk_value_array` were synthesized for layout and not placed. Two causes stop them: every input that reaches a flop through a few cells needs about the clock tree's insertion delay (200 to 520 ps) of hold buffers, because the port budgets refer to the ideal clock edge, and the detailed router needs about 0.9 GB per 1,000 um2 of die, more than 24 GB for every unit larger than the walker. The clock target is therefore shown after layout for two units only.
+- Before placement, hold at BC misses by 1.4 to 22.3 ps in the unit runs of `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` (release 1.0 RTL), on paths into macro write data. None of these units was laid out, so it is not shown that hold repair closes them. The smallest `sk_top` on the final RTL meets hold before placement.
+- `make synth` of the default build has not run on the final RTL. Its last run is of d0b6873, which passed, and the RTL since differs in the RAM wrappers' row and padding bits, in whitespace and in checkers. `make synth-units` has not run since release 1.0.
 - Gate-level simulation has run one decode job on the whole smallest netlist, and only with flops that start from a random bit rather than X. The netlist is that of the release 1.0 RTL, so the fixes since then have not run on gates. The gate-level case `kv_error_and_abort` (a KV read error on one ring and an abort of the other) has run on RTL only (173 s on the smallest build), not on a netlist.
 - The requirements put coverage in CI, but it runs outside CI (`make coverage`), because the instrumented builds and the suite take over two hours on 8 cores. Its last run is of 0d292bf, before the fetch fixes of 34d2d34 and 727dd84 and the quantizer change of 13a77ea, and it was not repeated on f9fb424 or on the fixes after it, for the time. The cases added after it were checked for their own corners only.
 - Mutant row 80 is shown equivalent only with undefined bits read as zero, because its extra loop pass reads a bit of `present` that does not exist. Rows 90, 94, 119 and 123 are killed only by reset cases that read the flags themselves.
