@@ -120,7 +120,7 @@ On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutan
 
 A run of `.ci/run` on two cores (`taskset -c 6,7`, so that it sees two cores, in a fresh clone of 680f41a with an empty HOME, 2026-12-23) passed in 2,801 s (47 minutes) while the full mutant table and then `make test-small` and `make regress` used the other six cores: `make lint` 42 s, `make elab` 104 s, `make formal` 71 s, `make mutants` 277 s (the two-core share of rows and the 7 proofs), and `make test` 450 passed and 5 expected failures (2,051 s of pytest).
 
-A run of `.ci/run` on two cores (`taskset -c 6,7`, fresh clone of e017f47 with an empty HOME, 2027-01-04) passed in 5,362 s while layouts used the other cores: `make test` 450 passed and 5 expected failures, `make mutants` 11 rows killed and all 7 proofs. The commits after e017f47 change only documents and the layout settings file and script, with the same layout result. The earlier run on eight cores: the last local run of `.ci/run`, on 680f41a (2026-12-23, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,071 s (18 minutes): `make lint` in 161 s, `make elab` in 367 s, `make formal` (20 of 20 proofs) in 52 s and `make mutants` (35 rows killed, all 7 equivalence proofs passing) in 250 s on three cores, and `make test` (450 passed, 5 expected failures, 950 s of pytest after the builds) on five. The commits after 680f41a change only documents and `dv/durations.txt`, which holds the item times of that run.
+A run of `.ci/run` on two cores (`taskset -c 6,7`, fresh clone of e017f47 with an empty HOME, 2027-01-04) passed in 5,362 s while layouts used the other cores: `make test` 450 passed and 5 expected failures, `make mutants` 11 rows killed and all 7 proofs. The commits after e017f47 change only documents and the layout settings file and script, with the same layout result. The earlier run on eight cores, the last local run of `.ci/run`, on 680f41a (2026-12-23, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,071 s (18 minutes): `make lint` in 161 s, `make elab` in 367 s, `make formal` (20 of 20 proofs) in 52 s and `make mutants` (35 rows killed, all 7 equivalence proofs passing) in 250 s on three cores, and `make test` (450 passed, 5 expected failures, 950 s of pytest after the builds) on five. The commits after 680f41a change only documents and `dv/durations.txt`, which holds the item times of that run.
 
 ## Measured results
 
@@ -238,6 +238,6 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - `make elab` keeps the hierarchy for the two shipped builds only, so a multiply driven net that exists only at a sweep point would not be found. The hierarchical read uses the behavioural RAM models, where synthesis reads the macros as black boxes.
 - The random mix brackets the record's cycles field from the bus, because dispatch and the hand-over to the write master cannot be seen at the ports, and it allows 2 cycles at each end. Commands, rejected descriptors and jobs aborted before dispatch have only the upper bound. A replay of an aborted job on an FP8 sequence is compared with the model at its replay only, because a repeated append may quantize its rows with another slot's scales.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- Release 1.1 has not been made. On the RTL of 680f41a, `.ci/run` passed on eight and on two cores, the whole mutant table ran (119 killed, 7 proved equivalent), `make test-small` passed (221 items, 659 s at four jobs, on 0dff3aa, whose RTL and tests are those of 680f41a) and `weight_shares_long_jobs` passed on both builds (1,712 s, on 0dff3aa). `make sweep`, `make regress SEEDS=50` on both builds and `PROFILE=hostile SEEDS=20`, `make synth-units`, `make synth` of either build, `make gls` and `make coverage` were not run on this RTL, and the dispatcher and append-engine changes since b6b0fa5 have not been synthesized.
+- Release 1.1 has not been made. On the final RTL, `.ci/run` passed on two cores (on e017f47), `make synth` of the smallest build and `make gls` passed, and `sk_regs` and `sk_bt_walker` are laid out. `make sweep`, `make regress`, `make synth-units`, `make synth` of the default build, `make coverage` and a whole `make pnr` were not run on this RTL.
 - `weight_shares_long_jobs` (weighted shares with 1,024-token jobs over 210 dispatches per weight set) runs in `make regress` only, not in `make test`, because it simulates about 1.8 million cycles (1,199 s on the default build and 1,620 s on the smallest, on a loaded machine). A window shorter than about 160 dispatches cannot hold the 5-point share for weights 1, 2, 4 and 8, because the last round of the weight-8 ring is partial. It passed on both builds on 0dff3aa.
 - The specification gives no number of dispatches over which the weighted share is taken, and does not say how soon a drain of an empty ring ends or whether PAUSE holds back a descriptor at HEAD whose read failed (`turn_kept_after_rejected_head` accepts either). The cases take 210 dispatches, compare only the first eight dispatches of `round_robin_turns` with a fixed order, and accept an empty-ring drain that ends before a later PAUSE write. `pause_write_edge` requires a held job to be dispatched exactly at the edge of the write that clears PAUSE, which is stricter than the specification. The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the bus log shows the reads, and the rule that a descriptor completed without dispatch uses up a turn is checked for rejected and unreadable descriptors but not for aborted ones.
