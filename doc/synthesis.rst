@@ -179,13 +179,15 @@ The RAM inventory in the microarchitecture document lists every instance of both
 Top-level size
 --------------
 
-``make synth`` synthesizes ``sk_top`` at the default build (``LANES=512 MAX_HEAD_DIM=256 MAX_BURSTS=8 BTC_ENTRIES=256``), the largest there is, because it fits a 24 GB machine. Set ``SYNTH_TOP_PARAMS`` for another build, for example the smallest one. On 727dd84 the run took 4,911 s in the flow's synthesis step (Yosys and the step that writes the netlist database) and 5,654 s in all, with OpenSTA at about 15 GB at its peak, on a machine loaded to about 15 on 8 cores. The design has 3,527,388 cells, 554,675 um2 and 264,154 flops, with 178 macros.
+``make synth`` synthesizes ``sk_top`` at the default build (``LANES=512 MAX_HEAD_DIM=256 MAX_BURSTS=8 BTC_ENTRIES=256``), the largest there is, because it fits a 24 GB machine. Set ``SYNTH_TOP_PARAMS`` for another build, for example the smallest one.
+
+On the final RTL (7c95694, 2027-01-04) the run took 1,554 s in the flow's synthesis step and 1,838 s in all, with 14.8 GiB in its largest process, on an 8-core machine that ran nothing else. The design has 3,580,286 cells, 562,814.2 um2 and 269,361 flops, with 178 macros. It meets setup at WC with 926.7 ps of slack. The worst path runs from the route step count of the compressed decoder (``route_step``) into the count of its word FIFO, 36 cells deep, in both page decoders. It meets hold at BC with 2.0 ps. The worst hold paths run from the ``r_error`` flops of ``u_kv_fetch.u_port0`` and ``u_port1`` into the write data of the fakeregfile macros of the fetch control and copy buffers.
+
+Release 1.0 was synthesized on 727dd84, whose sources are those of f9fb424. The run took 4,911 s in the flow's synthesis step (Yosys and the step that writes the netlist database) and 5,654 s in all, with OpenSTA at about 15 GB at its peak, on a machine loaded to about 15 on 8 cores. The design has 3,527,388 cells, 554,675 um2 and 264,154 flops, with 178 macros.
 
 It meets setup at WC with 950.4 ps of slack. The worst path runs from the P delay line of the softmax exponent stage into the first adder of the row-sum tree, 37 cells deep. Hold misses at BC by 1.3 ps on a path from a flop into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
 
-Three runs of the default build have been made. The first, on the RTL of 93fceef, missed setup by 5,219.6 ps through the one gate that formed the value-array multipliers' valid, which 1e770cf replaced with a register per row and dimension. The second, on e70505e, missed setup by 330.1 ps (TNS -144,714 ps). Every failing path ran from ``copy_ctx`` of the append engine through the valid and scale of the FP8 quantizer, which one gate in ``sk_append_copy_fill`` drove into all 32 lane cells (192 pins, 2,927 ps of slew). The lanes are kept modules in the top-level netlist, and ABC places no buffer on a net that leaves a module, so the unit run of ``sk_append_copy``, which is flat, had not shown the path. 13a77ea registers the quantizer inputs once per lane and adds a cycle to the quantizer. ``SYNTH_HIERARCHICAL=1 syn/run.sh sk_append_copy`` on 727dd84 then met setup with 1,086.7 ps, and the third run, on 727dd84, met it for the whole top.
-
-Two later runs of the default build took the RTL changes made after release 1.0. On a127af9 (descriptor read-ahead, command stop rule and lost-record reporting) the design had 3,584,629 cells and met setup with 907.6 ps. On b6b0fa5, which adds the output cancel of the write arbiter and the register-bank and Q-load fixes, ``make synth`` took 3,551 s in all on 2026-12-22, on a machine that also ran simulations. The design has 3,581,303 cells, 562,923.0 um2 and 269,360 flops, with the same 178 macros, and meets setup at WC with 931.9 ps of slack. The worst path runs from the request step of the compressed decoder into the count of its word FIFO, 37 cells deep. Hold misses at BC by 1.3 ps on a path into the write data of a macro, as before. The RTL of b6b0fa5 is the final RTL of this work except for a bound checker, which synthesis does not read.
+Two runs of the default build before 727dd84 missed setup. The first, on the RTL of 93fceef, missed setup by 5,219.6 ps through the one gate that formed the value-array multipliers' valid, which 1e770cf replaced with a register per row and dimension. The second, on e70505e, missed setup by 330.1 ps (TNS -144,714 ps). Every failing path ran from ``copy_ctx`` of the append engine through the valid and scale of the FP8 quantizer, which one gate in ``sk_append_copy_fill`` drove into all 32 lane cells (192 pins, 2,927 ps of slew). The lanes are kept modules in the top-level netlist, and ABC places no buffer on a net that leaves a module, so the unit run of ``sk_append_copy``, which is flat, had not shown the path. 13a77ea registers the quantizer inputs once per lane and adds a cycle to the quantizer. ``SYNTH_HIERARCHICAL=1 syn/run.sh sk_append_copy`` on 727dd84 then met setup with 1,086.7 ps, and the run of 727dd84 met it for the whole top.
 
 The smallest build (``SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'``) is a quicker check, and its netlist is the one that ``make gls`` simulates. On f9fb424 it took 2,624 s in the flow's synthesis step and 3,042 s in all, with Yosys at 1.6 GB and OpenSTA at 7.75 GB at their peaks. It has 1,754,667 cells and 130 macros, meets setup at WC with 902.2 ps of slack, and misses hold at BC by 1.3 ps on a path into the write data of a macro, the class that layout's hold repair handles (see Failing paths).
 
@@ -412,7 +414,7 @@ Results
 
 The first table gives the synthesis runs of release 1.0 at the default parameters, as printed by ``python3 syn/summary.py rst --paths`` from the runs' ``summary.json`` files, all at the 2777 ps period. Cells are leaf cells including macros, area is the standard-cell and macro area reported by Yosys, and flops count every flip-flop and latch cell. Macros are given as count and shape (``8x64x64`` is eight 64 x 64 macros). WNS is the worst setup slack at WC and hold the worst hold slack at BC, both in picoseconds. Paths that start at ``rst_n`` are not counted, see Constraints. Each row names the commit and the date of its run. The second table gives the three worst setup paths of every run with their logic depth, the number of cells between the start and the end point.
 
-``make synth-units`` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC (7,949 s, two jobs, on a machine shared with the other release checks). ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'`` ran on f9fb424 on the same day, in 3,042 s with OpenSTA at 7.75 GB. ``make synth`` of the default build ran on 727dd84 (2026-12-21) and was not repeated, because its 15 GB in OpenSTA did not fit beside the other checks. The 120 source files and the 4 flow files that it read, with the fingerprints that ``syn/run.sh`` keeps in ``sources.sha256``, are byte-identical at f9fb424, so its row is the synthesis of the released RTL. Every figure of the unit rows equals that of the earlier runs of the same RTL on e70505e and 727dd84.
+``make synth-units`` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC (7,949 s, two jobs, on a machine shared with the other release checks). ``make synth SYNTH_TOP_PARAMS='LANES=64 MAX_HEAD_DIM=64 MAX_BURSTS=1 BTC_ENTRIES=16'`` ran on f9fb424 on the same day, in 3,042 s with OpenSTA at 7.75 GB. ``make synth`` of the default build ran on 727dd84 (2026-12-21) and was not repeated on f9fb424, because its 15 GB in OpenSTA did not fit beside the other checks. The 120 source files and the 4 flow files that it read, with the fingerprints that ``syn/run.sh`` keeps in ``sources.sha256``, are byte-identical at f9fb424, so its row is the synthesis of the released RTL. Every figure of the unit rows equals that of the earlier runs of the same RTL on e70505e and 727dd84.
 
 .. list-table::
    :header-rows: 1
@@ -1112,4 +1114,4 @@ Known issues
 ------------
 
 * ``make pnr`` fails. ``sk_regs`` and ``sk_bt_walker`` are laid out with every check met, and no other unit is routed. The larger units need hold buffers on every input that reaches a flop through a few cells, and their detailed routing needs more memory than a 24 GB machine has (see Hold at the ports and Routing time and memory). ``sk_queue_mgr`` also misses hold after repair, and ``sk_softmax`` meets setup by only 10.9 ps after global routing.
-* The hold misses before placement of the unit runs in the Results table (1.4 to 22.3 ps into macro write data) were not checked after layout, because none of those units was laid out. The smallest ``sk_top`` on the final RTL meets hold before placement.
+* The hold misses before placement of the unit runs in the Results table (1.4 to 22.3 ps into macro write data) were not checked after layout, because none of those units was laid out. On the final RTL the smallest and the default ``sk_top`` meet hold before placement, with 1.9 ps and 2.0 ps.

@@ -164,10 +164,10 @@ In every accuracy case the engine's worst rows are those of the FP64 result roun
 | `sk_append_copy` | f9fb424 | 302,279 | 32 fakeram7 128x64, 8 fakeregfile 128x64, 8 fakeregfile 64x64 | 545.1 ps | -22.3 ps |
 | `sk_top`, smallest build (`make synth SYNTH_TOP_PARAMS=...`) | f9fb424 | 1,754,667 | 130 | 902.2 ps | -1.3 ps |
 | `sk_top`, default build (`make synth`) | 727dd84, same sources as f9fb424 | 3,527,388 | 178 | 950.4 ps | -1.3 ps |
-| `sk_top`, default build (`make synth`), RTL since release 1.0 | b6b0fa5 | 3,581,303 | 178 | 931.9 ps | -1.3 ps |
+| `sk_top`, default build (`make synth`), final RTL | 7c95694 | 3,580,286 | 178 | 926.7 ps | 2.0 ps |
 | `sk_top`, smallest build, final RTL | b7c9e9d | 1,795,297 | 130 | 1,019.0 ps | 1.9 ps |
 
-`make synth-units` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC with two jobs, on a machine shared with the other release checks. `make synth` of the smallest build ran on f9fb424 on the same day (3,042 s, OpenSTA at 7.75 GB). The default `sk_top` of release 1.0 was synthesized on 727dd84 (2026-12-21, 5,654 s, OpenSTA at about 15 GB). `make synth` of the default build ran again on b6b0fa5 (2026-12-22, 3,551 s, beside simulations), whose RTL holds the descriptor read-ahead, the command stop rule, the lost-record reporting and the output cancel, and which differs from the final RTL only in a bound checker that synthesis does not read. It meets setup with 931.9 ps on a path of the compressed decoder's word FIFO, 37 cells deep, and misses hold by 1.3 ps on a path into macro write data, as before. An earlier run on a127af9, before the output cancel and the register and Q-load fixes, gave 3,584,629 cells and 907.6 ps. The fingerprints that `syn/run.sh` records of the 120 source files and 4 flow files it read match the files of f9fb424, so it is the synthesis of the released RTL. Every design meets setup at WC. The hold misses at BC are on paths from a flop or an input straight into macro write data, the class that layout's hold repair handles. None of these designs has been laid out (see Known issues). The per-row valid copies of the arrays (`k_valid`, `k_row_valid`, `q_load_row`, `read_done` and the product valid) are each a register of their own, and the default `sk_top` netlist keeps every copy.
+`make synth-units` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC with two jobs, on a machine shared with the other release checks. `make synth` of the smallest build ran on f9fb424 on the same day (3,042 s, OpenSTA at 7.75 GB). The default `sk_top` of release 1.0 was synthesized on 727dd84 (2026-12-21, 5,654 s, OpenSTA at about 15 GB). `make synth` of the default build ran on the final RTL on 7c95694 (2027-01-04, 1,838 s, 14.8 GiB in its largest process, on an 8-core machine that ran nothing else), and the smallest build on b7c9e9d, whose RTL is the same. The default build meets setup with 926.7 ps on a path of the compressed decoder's word FIFO, 36 cells deep, and hold with 2.0 ps on paths from the error flops of the fetch ports into the write data of a fetch buffer macro. The run of 727dd84 had missed hold by 1.3 ps on a path into macro write data. The fingerprints that `syn/run.sh` records of the 120 source files and 4 flow files that the run of 727dd84 read match the files of f9fb424, so that run is the synthesis of the released RTL. Every design meets setup at WC. The hold misses at BC, all in runs of the release 1.0 RTL, are on paths from a flop or an input straight into macro write data, the class that layout's hold repair handles. None of the units that miss hold has been laid out (see Known issues). The per-row valid copies of the arrays (`k_valid`, `k_row_valid`, `q_load_row`, `read_done` and the product valid) are each a register of their own, and the default `sk_top` netlist keeps every copy.
 
 ### Layout
 
@@ -229,8 +229,8 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 
 - The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the FP64 result rounded to BF16. The measurement runs on 1,024-token contexts on the default build, one case per head dimension and data kind, and five of the six cases are entries of `dv/known_issues.txt` with their figures. With outlier-channel data the worst row is 2^-8.21 at D=64, 2^-8.25 at D=128 and 2^-8.21 at D=256, with 20.3%, 13.5% and 26.6% of rows above the target. With Gaussian data it is 2^-8.85 at D=64 (4.3% of rows) and 2^-8.92 at D=128 (1.0%), and the D=256 case meets the target on its 128 rows (worst 2^-9.05). The cases are `test_targets[default-accuracy_d64_gaussian]` and the five named alike.
 - `make pnr` fails, because only `sk_regs` and `sk_bt_walker` of the eleven units are laid out with every check met (see Layout). The best figures of the others: `sk_softmax` (LANES=64, RTL of 3ebbf89) reaches global routing with 10.9 ps of setup slack at WC and positive hold at both corners, and `sk_queue_mgr` (MAX_HEAD_DIM=64) misses hold at WC by 304.7 ps after 107 minutes of hold repair in the clock tree step, with 1.4 ps of setup slack left. `sk_qo_store`, `sk_kv_fetch`, `sk_score_array`, `sk_finalize`, `sk_page_decoder`, `sk_append_copy` and `sk_value_array` were synthesized for layout and not placed. Two causes stop them: every input that reaches a flop through a few cells needs about the clock tree's insertion delay (200 to 520 ps) of hold buffers, because the port budgets refer to the ideal clock edge, and the detailed router needs about 0.9 GB per 1,000 um2 of die, more than 24 GB for every unit larger than the walker. The clock target is therefore shown after layout for two units only.
-- Before placement, hold at BC misses by 1.4 to 22.3 ps in the unit runs of `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` (release 1.0 RTL), on paths into macro write data. None of these units was laid out, so it is not shown that hold repair closes them. The smallest `sk_top` on the final RTL meets hold before placement.
-- `make synth` of the default build has not run on the final RTL. Its last run is of d0b6873, which passed, and the RTL since differs in the RAM wrappers' row and padding bits, in whitespace and in checkers. `make synth-units` has not run since release 1.0.
+- Before placement, hold at BC misses by 1.4 to 22.3 ps in the unit runs of `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` (release 1.0 RTL), on paths into macro write data. None of these units was laid out, so it is not shown that hold repair closes them. On the final RTL the smallest and the default `sk_top` meet hold before placement, with 1.9 ps and 2.0 ps.
+- `make synth-units` has not run since release 1.0, so the unit rows of Timing are of the release 1.0 RTL. `make synth` of both builds last ran on the final RTL (Timing).
 - Gate-level simulation has run one decode job on the whole smallest netlist, and only with flops that start from a random bit rather than X. The netlist is that of the release 1.0 RTL, so the fixes since then have not run on gates. The gate-level case `kv_error_and_abort` (a KV read error on one ring and an abort of the other) has run on RTL only (173 s on the smallest build), not on a netlist.
 - The requirements put coverage in CI, but it runs outside CI (`make coverage`), because the instrumented builds and the suite take over two hours on 8 cores. Its last run is of 0d292bf, before the fetch fixes of 34d2d34 and 727dd84 and the quantizer change of 13a77ea, and it was not repeated on f9fb424 or on the fixes after it, for the time. The cases added after it were checked for their own corners only.
 - Mutant row 80 is shown equivalent only with undefined bits read as zero, because its extra loop pass reads a bit of `present` that does not exist. Rows 90, 94, 119 and 123 are killed only by reset cases that read the flags themselves.
@@ -238,6 +238,6 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 - `make elab` keeps the hierarchy for the two shipped builds only, so a multiply driven net that exists only at a sweep point would not be found. The hierarchical read uses the behavioural RAM models, where synthesis reads the macros as black boxes.
 - The random mix brackets the record's cycles field from the bus, because dispatch and the hand-over to the write master cannot be seen at the ports, and it allows 2 cycles at each end. Commands, rejected descriptors and jobs aborted before dispatch have only the upper bound. A replay of an aborted job on an FP8 sequence is compared with the model at its replay only, because a repeated append may quantize its rows with another slot's scales.
 - The invalidation-meets-walk case cannot make the stale walk return the old table line: the line read and the invalidation's descriptor read share in-order ID 14 on port 0.
-- Release 1.1 has not been made. On the final RTL, `.ci/run` passed on two cores (on e017f47), `make synth` of the smallest build and `make gls` passed, and `sk_regs` and `sk_bt_walker` are laid out. `make sweep`, `make regress`, `make synth-units`, `make synth` of the default build, `make coverage` and a whole `make pnr` were not run on this RTL.
+- Release 1.1 has not been made. On the final RTL, `.ci/run` passed on two cores (on e017f47), `make synth` of both builds and `make gls` passed, and `sk_regs` and `sk_bt_walker` are laid out. `make sweep`, `make regress`, `make synth-units`, `make coverage` and a whole `make pnr` were not run on this RTL.
 - `weight_shares_long_jobs` (weighted shares with 1,024-token jobs over 210 dispatches per weight set) runs in `make regress` only, not in `make test`, because it simulates about 1.8 million cycles (1,199 s on the default build and 1,620 s on the smallest, on a loaded machine). A window shorter than about 160 dispatches cannot hold the 5-point share for weights 1, 2, 4 and 8, because the last round of the weight-8 ring is partial. It passed on both builds on 0dff3aa.
 - The specification gives no number of dispatches over which the weighted share is taken, and does not say how soon a drain of an empty ring ends or whether PAUSE holds back a descriptor at HEAD whose read failed (`turn_kept_after_rejected_head` accepts either). The cases take 210 dispatches, compare only the first eight dispatches of `round_robin_turns` with a fixed order, and accept an empty-ring drain that ends before a later PAUSE write. `pause_write_edge` requires a held job to be dispatched exactly at the edge of the write that clears PAUSE, which is stricter than the specification. The read-ahead limit of three descriptors is checked only on paused rings and behind held jobs, where the bus log shows the reads, and the rule that a descriptor completed without dispatch uses up a turn is checked for rejected and unreadable descriptors but not for aborted ones.
