@@ -181,7 +181,7 @@ Top-level size
 
 ``make synth`` synthesizes ``sk_top`` at the default build (``LANES=512 MAX_HEAD_DIM=256 MAX_BURSTS=8 BTC_ENTRIES=256``), the largest there is, because it fits a 24 GB machine. Set ``SYNTH_TOP_PARAMS`` for another build, for example the smallest one.
 
-On the final RTL (7c95694, 2027-01-04) the run took 1,554 s in the flow's synthesis step and 1,838 s in all, with 14.8 GiB in its largest process, on an 8-core machine that ran nothing else. The design has 3,580,286 cells, 562,814.2 um2 and 269,361 flops, with 178 macros. It meets setup at WC with 926.7 ps of slack. The worst path runs from the route step count of the compressed decoder (``route_step``) into the count of its word FIFO, 36 cells deep, in both page decoders. It meets hold at BC with 2.0 ps. The worst hold paths run from the ``r_error`` flops of ``u_kv_fetch.u_port0`` and ``u_port1`` into the write data of the fakeregfile macros of the fetch control and copy buffers.
+On the final RTL (7c95694, 2027-01-04) the run took 1,554 s in the flow's synthesis step and 1,837 s in all, with 15.8 GB in its largest process, on an 8-core machine that ran nothing else. The design has 3,580,286 cells, 562,814.2 um2 and 269,361 flops, with 178 macros. It meets setup at WC with 926.7 ps of slack. The worst path runs from ``route_step`` of the compressed decoder into the count of its word FIFO, 36 cells deep, in both page decoders. It meets hold at BC with 2.0 ps. The worst hold paths run from the ``r_error`` flops of ``u_kv_fetch.u_port0`` and ``u_port1`` into the write data of the fakeregfile macros of the fetch control and copy buffers.
 
 Release 1.0 was synthesized on 727dd84, whose sources are those of f9fb424. The run took 4,911 s in the flow's synthesis step (Yosys and the step that writes the netlist database) and 5,654 s in all, with OpenSTA at about 15 GB at its peak, on a machine loaded to about 15 on 8 cores. The design has 3,527,388 cells, 554,675 um2 and 264,154 flops, with 178 macros.
 
@@ -1114,4 +1114,4 @@ Known issues
 ------------
 
 * ``make pnr`` fails. ``sk_regs`` and ``sk_bt_walker`` are laid out with every check met, and no other unit is routed. The larger units need hold buffers on every input that reaches a flop through a few cells, and their detailed routing needs more memory than a 24 GB machine has (see Hold at the ports and Routing time and memory). ``sk_queue_mgr`` also misses hold after repair, and ``sk_softmax`` meets setup by only 10.9 ps after global routing.
-* The hold misses before placement of the unit runs in the Results table (1.4 to 22.3 ps into macro write data) were not checked after layout, because none of those units was laid out. On the final RTL the smallest and the default ``sk_top`` meet hold before placement, with 1.9 ps and 2.0 ps.
+* The hold misses before placement of the unit runs in the Results table (1.4 to 22.3 ps into macro write data) were not checked after layout, because none of those units was laid out. On the final RTL both builds of ``sk_top`` meet hold before placement (see Top-level size).

@@ -32,7 +32,7 @@ Samarkand-PAE is a paged-attention engine for large-language-model inference, wr
 
 ## Release 1.0
 
-Release 1.0 is the RTL of f9fb424, and the main branch holds it with the fixes listed below. The release checks below ran on f9fb424, except four that ran on other commits, each named in its row: the synthesis of the default `sk_top` (727dd84, whose RTL differs only in bound checkers that synthesis does not read), the layout of `sk_regs` (bdd85a0, which adds its floorplan setting), the gate-level simulation (f0babe7, which adds `make gls`) and `make formal` (in the local `.ci/run` on a4399e1, with the proofs and RTL of f9fb424). The commits from f9fb424 to 66ac9bf add top-level cases (`test_append_cases.py`, `test_feature_cases.py`, `test_order_cases.py`), `make gls`, `make pnr`, the layout setting and documents, and change no RTL. The RTL changes after 66ac9bf are the fixes under Since release 1.0, and the figures of this section and of Measured results are of the release 1.0 RTL unless they name a later commit. The added cases passed on the RTL of f9fb424 when they were written, and again in `make test` of the local `.ci/run` on a4399e1. Every feature of the specification is built. The release is signed off in layout for `sk_regs` alone: `sk_top` has been synthesized and timed but not placed and routed, and the per-row error target is missed (see Known issues).
+Release 1.0 is the RTL of f9fb424, and the main branch holds it with the fixes listed below. The release checks below ran on f9fb424, except four that ran on other commits, each named in its row: the synthesis of the default `sk_top` (727dd84, whose RTL differs only in a bound checker that synthesis does not read), the layout of `sk_regs` (bdd85a0, which adds its floorplan setting), the gate-level simulation (f0babe7, which adds `make gls`) and `make formal` (in the local `.ci/run` on a4399e1, with the proofs and RTL of f9fb424). The commits from f9fb424 to 66ac9bf add top-level cases (`test_append_cases.py`, `test_feature_cases.py`, `test_order_cases.py`), `make gls`, `make pnr`, the layout setting and documents, and change no RTL. The RTL changes after 66ac9bf are the fixes under Since release 1.0, and the figures of this section and of Measured results are of the release 1.0 RTL unless they name a later commit. The added cases passed on the RTL of f9fb424 when they were written, and again in `make test` of the local `.ci/run` on a4399e1. Every feature of the specification is built. The release is signed off in layout for `sk_regs` alone: `sk_top` has been synthesized and timed but not placed and routed, and the per-row error target is missed (see Known issues).
 
 ### Since release 1.0
 
@@ -145,7 +145,7 @@ In every accuracy case the engine's worst rows are those of the FP64 result roun
 
 ### Timing
 
-`make synth-units` and `make synth` synthesize every unit and arithmetic cell at its default parameters and `sk_top` at a build, and time each netlist before placement: setup at the slow corner (WC) and hold at the fast corner (BC), at the 2,777 ps period of 360 MHz. `doc/synthesis.rst` gives every row with its area, flops and three worst paths.
+`make synth-units` and `make synth` synthesize every unit and arithmetic cell at its default parameters and `sk_top` at a build, and time each netlist before placement: setup at the slow corner (WC) and hold at the fast corner (BC), at the 2,777 ps period of 360 MHz. `doc/synthesis.rst` gives the area, flops and three worst paths of every release 1.0 row (Results), and the runs of the final RTL under Top-level size.
 
 | Design | Commit | Cells | Macros | Worst setup slack, WC | Worst hold slack, BC |
 |---|---|---|---|---|---|
@@ -167,7 +167,7 @@ In every accuracy case the engine's worst rows are those of the FP64 result roun
 | `sk_top`, default build (`make synth`), final RTL | 7c95694 | 3,580,286 | 178 | 926.7 ps | 2.0 ps |
 | `sk_top`, smallest build, final RTL | b7c9e9d | 1,795,297 | 130 | 1,019.0 ps | 1.9 ps |
 
-`make synth-units` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC with two jobs, on a machine shared with the other release checks. `make synth` of the smallest build ran on f9fb424 on the same day (3,042 s, OpenSTA at 7.75 GB). The default `sk_top` of release 1.0 was synthesized on 727dd84 (2026-12-21, 5,654 s, OpenSTA at about 15 GB). `make synth` of the default build ran on the final RTL on 7c95694 (2027-01-04, 1,838 s, 14.8 GiB in its largest process, on an 8-core machine that ran nothing else), and the smallest build on b7c9e9d, whose RTL is the same. The default build meets setup with 926.7 ps on a path of the compressed decoder's word FIFO, 36 cells deep, and hold with 2.0 ps on paths from the error flops of the fetch ports into the write data of a fetch buffer macro. The run of 727dd84 had missed hold by 1.3 ps on a path into macro write data. The fingerprints that `syn/run.sh` records of the 120 source files and 4 flow files that the run of 727dd84 read match the files of f9fb424, so that run is the synthesis of the released RTL. Every design meets setup at WC. The hold misses at BC, all in runs of the release 1.0 RTL, are on paths from a flop or an input straight into macro write data, the class that layout's hold repair handles. None of the units that miss hold has been laid out (see Known issues). The per-row valid copies of the arrays (`k_valid`, `k_row_valid`, `q_load_row`, `read_done` and the product valid) are each a register of their own, and the default `sk_top` netlist keeps every copy.
+`make synth-units` ran on f9fb424 on 2026-12-21 from 12:53 to 15:06 UTC with two jobs, on a machine shared with the other release checks. `make synth` of the smallest build ran on f9fb424 on the same day (3,042 s, OpenSTA at 7.75 GB). The default `sk_top` of release 1.0 was synthesized on 727dd84 (2026-12-21, 5,654 s, OpenSTA at about 15 GB). On the final RTL, `make synth` of the default build ran on 7c95694 on 2027-01-04 and that of the smallest build on b7c9e9d, whose RTL is the same. Both meet setup and hold before placement. The fingerprints that `syn/run.sh` records of the 120 source files and 4 flow files that the run of 727dd84 read match the files of f9fb424, so that run is the synthesis of the released RTL. Every design meets setup at WC. The hold misses at BC are all in runs of the release 1.0 RTL, on paths from a flop or an input straight into macro write data, the class that layout's hold repair handles. None of the units that miss hold has been laid out (see Known issues). The per-row valid copies of the arrays (`k_valid`, `k_row_valid`, `q_load_row`, `read_done` and the product valid) are each a register of their own, and the default `sk_top` netlist keeps every copy.
 
 ### Layout
 
@@ -229,8 +229,8 @@ Sources under 90% of their lines are the RAM wrappers (the shape function runs o
 
 - The per-row relative L2 error target of 2^-9 is missed: BF16 rounding of the exact result alone exceeds it (design-review finding 6), and the engine's worst rows equal those of the FP64 result rounded to BF16. The measurement runs on 1,024-token contexts on the default build, one case per head dimension and data kind, and five of the six cases are entries of `dv/known_issues.txt` with their figures. With outlier-channel data the worst row is 2^-8.21 at D=64, 2^-8.25 at D=128 and 2^-8.21 at D=256, with 20.3%, 13.5% and 26.6% of rows above the target. With Gaussian data it is 2^-8.85 at D=64 (4.3% of rows) and 2^-8.92 at D=128 (1.0%), and the D=256 case meets the target on its 128 rows (worst 2^-9.05). The cases are `test_targets[default-accuracy_d64_gaussian]` and the five named alike.
 - `make pnr` fails, because only `sk_regs` and `sk_bt_walker` of the eleven units are laid out with every check met (see Layout). The best figures of the others: `sk_softmax` (LANES=64, RTL of 3ebbf89) reaches global routing with 10.9 ps of setup slack at WC and positive hold at both corners, and `sk_queue_mgr` (MAX_HEAD_DIM=64) misses hold at WC by 304.7 ps after 107 minutes of hold repair in the clock tree step, with 1.4 ps of setup slack left. `sk_qo_store`, `sk_kv_fetch`, `sk_score_array`, `sk_finalize`, `sk_page_decoder`, `sk_append_copy` and `sk_value_array` were synthesized for layout and not placed. Two causes stop them: every input that reaches a flop through a few cells needs about the clock tree's insertion delay (200 to 520 ps) of hold buffers, because the port budgets refer to the ideal clock edge, and the detailed router needs about 0.9 GB per 1,000 um2 of die, more than 24 GB for every unit larger than the walker. The clock target is therefore shown after layout for two units only.
-- Before placement, hold at BC misses by 1.4 to 22.3 ps in the unit runs of `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` (release 1.0 RTL), on paths into macro write data. None of these units was laid out, so it is not shown that hold repair closes them. On the final RTL the smallest and the default `sk_top` meet hold before placement, with 1.9 ps and 2.0 ps.
-- `make synth-units` has not run since release 1.0, so the unit rows of Timing are of the release 1.0 RTL. `make synth` of both builds last ran on the final RTL (Timing).
+- Before placement, hold at BC misses by 1.4 to 22.3 ps in the unit runs of `sk_append_copy`, `sk_score_array`, `sk_value_array`, `sk_qo_store` and `sk_kv_fetch` (release 1.0 RTL), on paths into macro write data. None of these units was laid out, so it is not shown that hold repair closes them. On the final RTL both builds of `sk_top` meet hold before placement (Timing).
+- `make synth-units` has not run since release 1.0, and the unit rows of Timing are of the release 1.0 RTL.
 - Gate-level simulation has run one decode job on the whole smallest netlist, and only with flops that start from a random bit rather than X. The netlist is that of the release 1.0 RTL, so the fixes since then have not run on gates. The gate-level case `kv_error_and_abort` (a KV read error on one ring and an abort of the other) has run on RTL only (173 s on the smallest build), not on a netlist.
 - The requirements put coverage in CI, but it runs outside CI (`make coverage`), because the instrumented builds and the suite take over two hours on 8 cores. Its last run is of 0d292bf, before the fetch fixes of 34d2d34 and 727dd84 and the quantizer change of 13a77ea, and it was not repeated on f9fb424 or on the fixes after it, for the time. The cases added after it were checked for their own corners only.
 - Mutant row 80 is shown equivalent only with undefined bits read as zero, because its extra loop pass reads a bit of `present` that does not exist. Rows 90, 94, 119 and 123 are killed only by reset cases that read the flags themselves.
