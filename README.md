@@ -120,7 +120,7 @@ On a machine with six or more cores, `.ci/run` runs lint, elab, formal and mutan
 
 A run of `.ci/run` on two cores (`taskset -c 6,7`, so that it sees two cores, in a fresh clone of 680f41a with an empty HOME, 2026-12-23) passed in 2,801 s (47 minutes) while the full mutant table and then `make test-small` and `make regress` used the other six cores: `make lint` 42 s, `make elab` 104 s, `make formal` 71 s, `make mutants` 277 s (the two-core share of rows and the 7 proofs), and `make test` 450 passed and 5 expected failures (2,051 s of pytest).
 
-A run of `.ci/run` on two cores (`taskset -c 6,7`, fresh clone of e017f47 with an empty HOME, 2027-01-04) passed in 5,362 s while layouts used the other cores: `make test` 450 passed and 5 expected failures, `make mutants` 11 rows killed and all 7 proofs. The commits after e017f47 change only documents and the layout settings file and script, with the same layout result. The earlier run on eight cores, the last local run of `.ci/run`, on 680f41a (2026-12-23, a fresh clone with an empty HOME, 8 cores with no other work), passed in 1,071 s (18 minutes): `make lint` in 161 s, `make elab` in 367 s, `make formal` (20 of 20 proofs) in 52 s and `make mutants` (35 rows killed, all 7 equivalence proofs passing) in 250 s on three cores, and `make test` (450 passed, 5 expected failures, 950 s of pytest after the builds) on five. The commits after 680f41a change only documents and `dv/durations.txt`, which holds the item times of that run.
+A run of `.ci/run` on two cores (`taskset -c 6,7`, fresh clone of e017f47 with an empty HOME, 2027-01-04) passed in 5,362 s while layouts used the other cores: `make test` 450 passed and 5 expected failures, `make mutants` 11 rows killed and all 7 proofs. The commits after e017f47 change only documents and the layout settings file and script, with the same layout result. The last local run of `.ci/run`, on 018651e (2027-01-05, a fresh clone with an empty HOME, 8 cores with no other work), passed in 838 s (14 minutes): `make lint` in 110 s, `make elab` in 242 s, `make formal` (20 of 20 proofs) in 41 s and `make mutants` (35 rows killed, all 7 equivalence proofs passing) in 180 s on three cores, and `make test` (450 passed, 5 expected failures) on five. The commits after 018651e change only documents. `dv/durations.txt` holds the item times of the run on 680f41a.
 
 ## Measured results
 
